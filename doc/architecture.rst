@@ -1,0 +1,463 @@
+Allostasis-RDC architecture
+===========================
+
+Allostasis-RDC detects two adjacent, mutually asynchronous tracks jointly from two readers. One clock of
+575 MHz runs the whole block. Every unit moves two reader samples, two trellis steps or two LLRs per track
+per cycle. Track 1 is the timing master: the ADCs sample at its bit rate, and the clock synthesizer outside
+the block is steered by the Mueller-Muller timing error that als_eq drives out. Track 2 is resampled inside
+the block by an interpolating timing loop. Both tracks are joined into one stream of trellis steps and
+detected by a 16-state max-log-MAP pass.
+
+.. code-block:: text
+
+   adc r1,r2 --> als_eq intake --+--> F11,F21 (2 lanes) -----------------> y1 ----+
+                                 |                                               |
+                                 +--> als_itr Farrow (1..3 lanes) --> F12,F22 --> y2 --+
+                   te word <-- als_eq        ^ tau, slips                        |     |
+                                             +--- loop <-- ted <---------------- | ----+
+   known bits --> als_frm: decisions, framing, step former, step fifo, alignment fifos
+                     | steps (2/cycle)
+                     v
+                 als_det pass 1 --> als_out --> axis track 1, axis track 2
+   apb4 --> als_csr: registers, banks, capture (configures every unit)
+
+The perceptron noise predictor (als_nnp) and the second detector pass are specified below but are not
+part of the current build; als_out takes the LLRs of pass 1.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - job
+   * - als_eq
+     - reader intake, saturation counts, matched delay, the four 12-tap FIRs, LMS, track-1 timing error
+   * - als_itr
+     - cubic Farrow interpolation of both readers at track-2 instants, the second-order loop, phase bins
+       and slips
+   * - als_frm
+     - early decisions, preamble and sync detection, step forming, step FIFO, padding, known data,
+       LMS errors, alignment FIFOs
+   * - als_det
+     - one max-log-MAP pass with two window engines
+   * - als_out
+     - LLR scaling, per-track unpacking and packing, fixed latency, output buffers and overflow rule
+   * - als_csr
+     - APB4 slave, registers, coefficient banks, bank swap, capture SRAM
+
+Numbers and rounding
+--------------------
+
+All arithmetic is two's complement. ``x >>> n`` is an arithmetic shift right, which rounds toward minus
+infinity. ``satN(x)`` clamps ``x`` to the range of an N-bit signed number. Bits are mapped to amplitudes
+as 1 to +1 and 0 to -1; the amplitude of bit ``a`` is written ``A``.
+
+A read is the interval in which ``read_gate_i`` is high. Reader samples taken while the read gate is low,
+or while ``adc_valid_i`` is low, are replaced by zero at the intake. Cycles are counted at the ADC port:
+sample ``k`` of a read (``k = 0`` first) is the lane ``k mod 2`` sample of intake cycle ``c0 + k div 2``,
+where ``c0`` is the first cycle of the read.
+
+Signal model and trellis
+------------------------
+
+Track-1 bit ``a[k]`` is centred on ADC sample ``k``. Track-2 bit ``b[j]`` is centred on the instant
+``t[j]`` in units of the track-1 bit period. A step pairs ``b[j]`` with ``a[k]``, and the relative phase of
+the pair is ``tau = k - t[j]``, so ``b[j]`` lies ``tau`` before its partner. The equalized outputs follow
+the 2-D target of the active bank: own-track taps ``g0, g1`` (track 1) and ``f0, f1`` (track 2), and
+cross taps ``c0, c1`` (track 2 into y1) and ``d0, d1`` (track 1 into y2). A bit at offset ``x`` from a
+sample contributes the linear interpolation of its cross target placed at offsets 0 and 1, and nothing
+outside ``(-1, 2)``.
+
+The sample of a track-2 bit needs the current and two previous track-1 bits, but the sample of track-1 bit
+``k`` needs the track-2 bit after its partner. The step that adds ``a[k]`` and ``b[j]`` therefore uses
+``y1[k-1]`` together with ``y2[j]``. The state holds ``a[k-1], a[k-2], b[j-1], b[j-2]``, encoded as
+``s = {a[k-1], a[k-2], b[j-1], b[j-2]}`` (bit 3 first). With the weight ``t`` in 1/32 steps, the expected
+values of a branch are, scaled by 32:
+
+.. code-block:: text
+
+   E1 = 32 g0 A[k-1] + 32 g1 A[k-2] + t c0 B[j] + ((32-t) c0 + t c1) B[j-1] + (32-t) c1 B[j-2]
+   E2 = 32 f0 B[j]   + 32 f1 B[j-1] + (32-t) d0 A[k] + (t d0 + (32-t) d1) A[k-1] + t d1 A[k-2]
+
+A normal step uses ``t = 2 bin + 1``, the centre of its phase bin. A slip step snaps the phase to the
+bin edge that puts the other track's newest state bit exactly on the sample, so it needs no bit outside the
+state. A track-2 slip step adds ``b[j]`` alone and uses only ``y2[j]``. A track-1 slip step adds ``a[k]``
+alone and uses only ``y1[k-1]``. With ``S3..S0`` the amplitudes of the state bits:
+
+.. code-block:: text
+
+   track-2 slip:  E2 = 32 f0 B[j] + 32 f1 S1 + 32 d0 S3 + 32 d1 S2
+   track-1 slip:  E1 = 32 g0 S3 + 32 g1 S2 + 32 c0 S1 + 32 c1 S0
+
+Snapping costs at most 1/8 bit of cross-track phase on one step in about 2,000. The first step of a read uses ``y1[-1] = 0``. The sample ``y1`` of the last
+track-1 bit of a read is not used by any step.
+
+Branch metric
+~~~~~~~~~~~~~
+
+Each expected value is rounded to the sample scale and the squared error is scaled and saturated:
+
+.. code-block:: text
+
+   e1 = (E1 + 16) >>> 5          d1 = y1 - e1
+   e2 = (E2 + 16) >>> 5          d2 = y2 - e2
+   normal step:  bm = min(511, (d1*d1 + d2*d2) >>> BM_SHIFT)
+   slip2 step:   bm = min(511, (d2*d2) >>> BM_SHIFT)
+   slip1 step:   bm = min(511, (d1*d1) >>> BM_SHIFT)
+   padding step: bm = 0 on every branch (normal shape)
+
+``BM_SHIFT`` is a field of the LLR register. A smaller metric is a better path.
+
+Recursions and LLR
+~~~~~~~~~~~~~~~~~~
+
+A normal step takes state ``s`` with new bits ``(a, b)`` to ``{a, s[3], b, s[1]}``. A track-2 slip takes
+``s`` to ``{s[3], s[2], b, s[1]}`` and a track-1 slip takes it to ``{a, s[3], s[1], s[0]}``. Forward
+metrics are ``alpha'(s') = min over branches (alpha(s) + bm)`` and backward metrics
+``beta(s) = min over branches (beta'(s') + bm)``, both modulo 2^12. Metrics are compared by the sign of
+their difference modulo 2^12, which is exact while the spread stays below 2^11. With 9-bit branch metrics
+and any state reachable from any other in at most three steps (slips are far apart), the spread is at most
+1533.
+
+For the LLR, each metric is taken relative to state 0 of its own vector (``(alpha(s) - alpha(0)) mod
+2^12`` read as a signed 12-bit number), and the sums ``alpha_rel(s) + bm + beta_rel(s')`` are formed in
+14 bits. For each new bit, ``L = M0 - M1``, where ``Mv`` is the smallest sum over the branches whose bit
+is ``v``. A positive ``L`` favours 1, and the hard decision is 1 exactly when ``L > 0``. A slip step gives
+an LLR for the advancing track only.
+
+Windows
+~~~~~~~
+
+Steps of a read are numbered from 0 and grouped into 64-step windows. Window ``w`` covers steps ``64w`` to
+``64w + 63``. Its forward recursion starts from all-zero metrics at step 0 for ``w = 0``, and otherwise from
+the result of a forward warm-up over steps ``64w - 32`` to ``64w - 1`` started from all-zero metrics. Its
+backward recursion starts from the result of a backward warm-up over steps ``64w + 95`` down to
+``64w + 64`` started from all-zero metrics. The LLRs of step ``n`` use ``alpha`` before the step, its
+branch metrics and ``beta`` after it.
+
+After the last real step of a read, als_frm adds padding steps until the read holds ``64 W + 32`` steps,
+where ``W`` is the number of windows holding real steps. Every step, padding included, leaves the pass
+exactly once and in order.
+
+Window schedule
+~~~~~~~~~~~~~~~
+
+Two engines take alternate windows. Each has a forward unit, a backward unit and an acquisition unit that
+runs the forward warm-up of its window and then the backward warm-up over the start of the next. At full
+arrival window ``w`` arrives in cycles ``32w`` to ``32w + 32``, and its LLRs leave in order from cycle
+``32w + 176``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - engine work for window w
+     - start
+     - end
+   * - window arrives
+     - 32w
+     - 32w + 32
+   * - forward warm-up
+     - 32w + 16
+     - 32w + 48
+   * - forward unit
+     - 32w + 48
+     - 32w + 112
+   * - backward warm-up
+     - 32w + 48
+     - 32w + 80
+   * - backward unit, LLRs in reverse
+     - 32w + 112
+     - 32w + 176
+   * - LLRs leave in order
+     - 32w + 176
+     - 32w + 208
+
+The forward unit of window ``w + 2`` writes the forward-metric store and the reorder buffer while window
+``w`` is read from them. Their address direction therefore alternates from window to window, and a read
+always precedes the write to the same address. Step records live in one circular buffer per pass, two
+steps per word and 352 steps deep, replicated three times so that each 1R1W copy serves two readers on
+alternate cycles. An engine starts a window only when the window and its look-ahead have arrived, so
+arrival gaps delay the output and lose nothing.
+
+The ACS loop holds one 12-bit add and a one-hot select. Decisions come from metric differences added to
+precomputed branch-metric differences in carry-save form, in parallel with the sums.
+
+Equalizer (als_eq)
+------------------
+
+The intake registers both readers' samples, replaces absent ones by zero, and counts saturated samples
+(-64 or +63) per reader. FIR coefficients are 10-bit signed with the binary point after bit 7, taken as the
+top ten bits of an 18-bit LMS accumulator. With ``x1, x2`` the raw samples and ``r1', r2'`` the
+interpolated ones:
+
+.. code-block:: text
+
+   y1[k] = sat8((sum_i c11[i] x1[k-i] + sum_i c21[i] x2[k-i] + 64) >>> 7)
+   y2[j] = sat8((sum_i c12[i] r1'[j-i] + sum_i c22[i] r2'[j-i] + 128) >>> 8)
+
+for ``i = 0..11``. The raw history before a read holds zeros. The track-2 sample history is cleared at the
+start of each read. The coefficients in use for intake cycle ``c`` are those of the bank that cycle's samples carry.
+
+LMS
+~~~
+
+LMS runs when ``LMS_EN`` is set, on the normal step of the lane-1 track-1 bit ``k = 2c + 1`` of intake
+cycles with ``(c - c0) mod 4 = 0``. Both bits of that step must be data bits, and in known-data mode the
+known bits of ``a[k-2..k]`` and ``b[j-2..j]`` must be valid. als_frm forms the errors from the decided
+bits (early decisions, or known bits in known-data mode) with the branch-metric expected value:
+``e1 = sat9(y1[k-1] - e1x)`` and ``e2 = sat9(y2[j] - e2x)``, where ``e1x`` and ``e2x`` are the rounded
+expected values. Every coefficient of the step's bank is then updated:
+
+.. code-block:: text
+
+   acc[f][i] = sat18(acc[f][i] - ((e * x) >>> MU))
+
+with ``e = e1`` and ``x = x1[k-1-i]`` or ``x2[k-1-i]`` for F11 and F21, and ``e = e2`` with
+``x = r1'[j-i]`` or ``r2'[j-i]`` for F12 and F22. Taps 5 and 6 of F11 and of F22 are never adapted. They
+fix the equalizer delay, so that LMS and the timing loops cannot drift against each other. The update
+takes effect for intake cycle ``c + 16`` and later.
+
+Track-1 timing error
+~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   te[c] = sat10(sum over k in cycle c of (y1[k-1] A^[k] - y1[k] A^[k-1]))
+
+where ``A^`` are the early decisions of track 1, with ``A^[-1] = -1`` and ``y1[-1] = 0`` at the start of a
+read. A positive word means the samples are late. ``te_valid_o`` is high for exactly the cycles of a read,
+at a fixed delay.
+
+Timing loop (als_itr)
+---------------------
+
+The loop keeps ``tau`` in units of 2^-24 bit and a frequency integrator ``I``. At the first cycle of a read
+``tau = 1/2`` and ``I = 0``. In cycle ``c`` the word ``w = I + P`` is fixed, and each track-1 bit ``k`` of
+the cycle, lane 0 first, is handled as follows:
+
+.. code-block:: text
+
+   if tau >= 9/8:  emit a track-2 slip sample at k - tau;  tau = tau - 1 + w
+   if tau < -1/8:  track-1 slip for a[k], no sample;        tau = tau + 1
+   else:           emit the partner of a[k] at k - tau;     bin = clamp(floor(16 tau), 0, 15)
+                                                            tau = tau + w
+
+Between ``-1/8`` and 0 and between 1 and ``9/8`` the bin is clamped, which is the wrap hysteresis. A cycle
+therefore emits one, two or three track-2 samples, in time order. A sample at ``p = k - tau`` uses
+``m = floor(p)`` and ``mu = floor(64 (p - m))``, and the cubic Farrow interpolator gives, for each reader:
+
+.. code-block:: text
+
+   d3 = -x[m-1] + 3 x[m] - 3 x[m+1] + x[m+2]
+   d2 = 3 x[m-1] - 6 x[m] + 3 x[m+1]
+   d1 = -2 x[m-1] - 3 x[m] + 6 x[m+1] - x[m+2]
+   h3 = (d3 mu) >>> 6
+   h2 = ((h3 + d2) mu) >>> 6
+   h1 = ((h2 + d1) mu) >>> 6
+   r' = sat8(2 x[m] + ((171 h1 + 256) >>> 9))
+
+so ``r'`` carries one fraction bit. The timing error of cycle ``c`` is the sum over its emitted samples of
+``z[j-1] D[j] - z[j] D[j-1]``, saturated to 11 bits. During acquisition, the first ``ACQ_LEN`` cycles of
+a read, ``z[j] = sat8((p0 r2'[j] + p1 r2'[j-1] + p2 r2'[j-2] + 64) >>> 7)`` with the pre-equalizer taps
+of the loop register, and ``D[j] = +1`` when ``z[j] >= 0``. In tracking ``z = y2`` and ``D`` are the early
+decisions of track 2. Each source keeps its own history of ``z`` and ``D`` over the whole read, starting
+from zero and -1.
+
+The error of cycle ``c`` is applied in cycle ``c + 10`` if ``c`` was an acquisition cycle and in cycle
+``c + 16`` otherwise, with the gain set of its mode:
+
+.. code-block:: text
+
+   P(m)     = ea(m) << ACQ_KP + et(m) << TRK_KP
+   I(m + 1) = sat20(I(m) + ea(m) << ACQ_KI + et(m) << TRK_KI)
+   w(m)     = I(m) + P(m)
+
+Errors applied after the read has ended are dropped. The loop is locked (``T2_LOCK``) in tracking once 32
+consecutive tracking errors lie within plus or minus ``LOCK_THR``, and loses lock on the first error
+outside. Slips of either sign must be at least 64 track-1 bits apart. A bound checker asserts this.
+
+Framing and steps (als_frm)
+---------------------------
+
+Early decisions come from a one-tap decision-feedback slicer per track:
+``A^[k] = +1`` when ``y1[k] - g1 A^[k-1] >= 0``, and ``B^[j] = +1`` when ``y2[j] - f1 B^[j-1] >= 0``,
+starting from -1 at each read. Each track runs its own framing state machine on its decisions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - leaves when
+   * - idle
+     - the read starts (to preamble)
+   * - preamble
+     - ``PRE_DET`` consecutive bits have ``d[k] != d[k-2]`` (to sync)
+   * - sync
+     - the last 32 decisions differ from the track's mark in at most ``SYNC_TOL`` bits (to data; the next
+       bit is data bit 0), or ``SYNC_WIN`` bits passed without that (miss, to preamble)
+   * - data
+     - 36,864 data bits passed (to preamble)
+
+Mark bit 31 is the first bit written. The preamble count restarts at zero on entry to preamble and on every
+bit that breaks the pattern, and the bit that completes it moves the track to sync. The mark is compared
+from the next bit on, and the window counts the bits compared. The end of a read sends every track to idle.
+A track in data at that point has a truncated sector, whose last received bit is its last bit; a track in
+sync at that point has no miss.
+
+Steps are formed per intake cycle in time order. For each track-1 lane the track-2 slip step comes first
+where there is one, then the normal or track-1 slip step. A cycle forms at most three steps and at most
+two are issued to the pass per cycle. The step FIFO holds 512 records, which covers the read-length limit
+of 320 surplus steps. Each step is held at least for the sync search latency, so its framing flags and
+known bits are final when it is issued. The time stamp of a step is the intake cycle of its track-1 lane,
+modulo 4096. Padding steps follow the last real step of the read, which carries the end-of-read flag. They
+carry that step's bank bit and stamp, zero samples, bin 0 and no flags. The first step of a read carries
+the start-of-read flag.
+
+Known data enters per track as two bits per beat, earlier bit in bit 0, with a first-of-sector flag on the
+beat holding data bit 0. A 64-bit FIFO per track is filled ahead. At a sector's data bit 0 the FIFO head
+must be a first beat, and known bits are then consumed one per data bit. A sync miss, a truncated sector, a
+head that is not a first beat, or an empty FIFO when a bit is needed (underrun) ends the sector's known
+bits: the rest of the sector is marked invalid, and beats are discarded until a first beat reaches the
+head. An underrun sets the sticky underrun bit.
+
+The first alignment FIFO (512 x 16 bits) holds the two samples of every issued step until pass 1 has
+delivered that step's LLRs. The second (64 x 16) holds them again until the noise predictor delivers its
+estimate. Both are order-preserving.
+
+Output (als_out)
+----------------
+
+Each LLR is scaled and saturated to six bits, and never zero:
+
+.. code-block:: text
+
+   m = min(31, (|L| * LLR_SCALE + 128) >> 8);  if m = 0 then m = 1
+   out = +m when L > 0, otherwise -m
+
+Steps are split into per-track bit streams: a normal step carries one bit of each track, a slip step one
+bit of its advancing track, and padding none. Only data bits are kept. Bits are packed two per beat from
+data bit 0 of each sector, and a sector's last bit (or its last received bit) ends its beat with tlast.
+Each beat is due at the stamp of its last bit plus ``LATENCY``. A track-1 beat leaves at its due time, a
+track-2 beat at the later of its due time and one cycle after the previous track-2 beat, both while the
+sink is ready. A beat that reaches the output buffer at or after its due time leaves at once and sets the
+sticky late bit.
+
+Each track has a 256-beat buffer. When it is full, an arriving beat is dropped and counted, and the sticky
+overflow bit is set. A dropped beat with tlast is kept in a one-deep register instead. While it is held,
+every later beat of the stream is dropped, and later sector ends are counted. The held beat is written
+into the buffer as soon as a slot is free, before any later beat, and beats are again accepted from the
+next sector's first beat. The sink therefore sees the stalled sector end with its tlast beat and never sees
+two sectors merged.
+
+Registers and banks (als_csr)
+-----------------------------
+
+Two banks each hold the 48 FIR coefficients, the 2-D target and the perceptron weights and biases. Each
+bank is active, draining or free. After reset bank 0 is active and bank 1 is free. Software writes only a
+free bank. The bank bit is attached to every sample at the intake and travels with it and with its step.
+
+A swap written in cycle ``q`` is pending from cycle ``q + 1``. It waits while the other bank is still
+draining, and in a cycle in which an APB write to the other bank completes. Otherwise it is applied at the
+first cycle ``p`` at which the read gate is low, or at which both tracks' framing, as updated by the decisions of
+intake cycles up to ``p - 16``, is in idle or preamble. Samples of intake cycle ``p + 1`` and later carry
+the new bank bit. A swap therefore happens at once between reads and otherwise in a gap between the data
+fields of both tracks, so no sector of either track mixes banks. The old bank drains until the first step
+carrying the new bank has left the last pass, or until the pipeline is empty, and is then free.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - size
+     - kind
+   * - step buffers, per pass, three copies
+     - 176 x 2 step records
+     - 1R1W RAM
+   * - forward-metric store, per engine
+     - 64 x 192 bits
+     - 1R1W RAM
+   * - reorder buffer, per engine
+     - 64 x 2 LLRs
+     - flops
+   * - step FIFO
+     - 512 step records
+     - 1R1W RAM
+   * - alignment FIFOs
+     - 512 x 16 and 64 x 16 bits
+     - 1R1W RAM and flops
+   * - output buffers, per track
+     - 256 beats
+     - 1R1W RAM
+   * - capture SRAM
+     - 2 x 2,048 x 39 bits
+     - single-port macros
+
+Latency budget
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycles
+   * - intake
+     - 2
+   * - interpolation, with the matched delay on track 1
+     - 6
+   * - FIR
+     - 4
+   * - decisions and step forming, with the hold for the sync search
+     - 7
+   * - pass 1 (schedule 176, branch metrics and LLR stage 10)
+     - 186
+   * - noise predictor
+     - 28
+   * - pass 2
+     - 186
+   * - scaling and stream register
+     - 3
+   * - pipeline
+     - about 422
+   * - programmed latency (default)
+     - 590, within the limit of 600
+
+The rest of the latency is held in als_out. At +5x10^-4 the step stream runs at 2.001 steps per cycle
+against the two a pass takes, so the step FIFO fills by about one step per 1,000 cycles. The 168 cycles
+between the pipeline and the programmed latency cover 320 surplus steps, which is the read-length limit.
+The read gate must then stay low for at least 200 cycles, so the backlog drains.
+
+Errors, limits and reset
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - behaviour
+   * - sync mark not found in its window
+     - the sector is not delivered, its known bits are discarded, sticky miss bit and counter per track
+   * - track-2 loop not locked at the sync mark
+     - lock status cleared and sticky lock-loss bit set, data still delivered
+   * - read gate falls inside a sector
+     - received bits are delivered, tlast on the last received bit, sticky truncation bit
+   * - read beyond the read-length limit
+     - beats leave late with the sticky late bit; when the step FIFO fills, open sectors end as
+       truncated and steps are dropped until the read gate falls, with the sticky overrun bit
+   * - sink holds tready low past the output buffer
+     - the overflow rule of als_out
+   * - known-data FIFO empty when a bit is needed
+     - the rest of the sector's known bits are invalid, sticky underrun bit
+   * - reader sample absent during a read
+     - replaced by zero, sticky gap bit
+   * - APB access to an unmapped address, a write to a bank in use, a capture read while capturing
+     - PSLVERR; a write has no effect and a read returns zero
+
+Reset clears every control register, bank and status bit, empties every FIFO and buffer, and drops any
+sector in progress without tlast. Reset is asserted asynchronously and released through a two-flop
+synchronizer. Until the release is synchronized, tvalid, known-data ready and PREADY are low and the reader
+samples are ignored. The first APB access after reset completes normally.

@@ -1,0 +1,422 @@
+Allostasis-RDC interface
+========================
+
+The block has one clock and one active-low reset. Every port below is synchronous to ``clk`` except
+``rst_n``, which is asserted asynchronously and released through the block's synchronizer. The arithmetic
+behind each output is given in the architecture manual; this page gives what is seen at the ports and
+registers.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - clk
+     - in
+     - 1
+     - 575 MHz clock, also the track-1 bit clock divided by two
+   * - rst_n
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - adc_valid_i
+     - in
+     - 1
+     - both readers' samples of this cycle are present
+   * - adc_r1_i
+     - in
+     - 14
+     - reader 1, two 7-bit samples, the earlier in bits 6:0
+   * - adc_r2_i
+     - in
+     - 14
+     - reader 2, same format
+   * - read_gate_i
+     - in
+     - 1
+     - high while a read is in progress; samples of cycles with the gate low are ignored
+   * - kd1_valid_i, kd1_ready_o
+     - in, out
+     - 1, 1
+     - track-1 known-data handshake, a beat moves when both are high
+   * - kd1_data_i
+     - in
+     - 2
+     - two known bits, the earlier in bit 0
+   * - kd1_first_i
+     - in
+     - 1
+     - the beat holds data bit 0 of a sector in bit 0
+   * - kd2_valid_i, kd2_ready_o, kd2_data_i, kd2_first_i
+     - 
+     - 
+     - track-2 known data, same format
+   * - paddr_i
+     - in
+     - 16
+     - APB4 address, byte address of a 32-bit word
+   * - psel_i, penable_i, pwrite_i
+     - in
+     - 1 each
+     - APB4 control
+   * - pwdata_i
+     - in
+     - 32
+     - write data
+   * - pstrb_i, pprot_i
+     - in
+     - 4, 3
+     - accepted and ignored; every write is a full word
+   * - pready_o
+     - out
+     - 1
+     - access complete
+   * - prdata_o
+     - out
+     - 32
+     - read data, zero on an error
+   * - pslverr_o
+     - out
+     - 1
+     - access error, valid with pready_o
+   * - t1_tvalid_o, t1_tready_i
+     - out, in
+     - 1, 1
+     - track-1 AXI4-Stream handshake
+   * - t1_tdata_o
+     - out
+     - 16
+     - earlier LLR in bits 5:0, later LLR in bits 13:8, other bits zero
+   * - t1_tkeep_o
+     - out
+     - 2
+     - byte enables; bit 1 is low when a sector ends on its earlier LLR
+   * - t1_tlast_o
+     - out
+     - 1
+     - the beat holds the last bit, or the last received bit, of a sector
+   * - t2_tvalid_o, t2_tready_i, t2_tdata_o, t2_tkeep_o, t2_tlast_o
+     - 
+     - 
+     - track-2 stream, same format
+   * - te_valid_o
+     - out
+     - 1
+     - the timing-error word is valid, for every cycle of a read at a fixed delay
+   * - te_data_o
+     - out
+     - 10
+     - Mueller-Muller timing error of track 1, signed, positive when the samples are late
+
+An LLR is a 6-bit signed number in the range -31 to +31, never zero. A positive LLR is a decided 1. The
+streams follow AXI4-Stream: tdata, tkeep and tlast hold while tvalid is high and tready is low.
+
+Sector format
+-------------
+
+Each track carries back-to-back sectors of a preamble, a 32-bit sync mark and 36,864 data bits, with no
+gap between sectors. The preamble is the 2T pattern 1100 repeated, 512 bits long by default. Data bits are
+numbered per track from the first bit after the sync mark. Only data bits are delivered, in order, two per
+beat from data bit 0. A read is expected to start in a preamble.
+
+Fixed latency
+-------------
+
+Track-1 data bit ``i`` is sampled in intake cycle ``c(i)``, the cycle in which its sample is on
+``adc_r1_i``. Each beat is due ``LATENCY`` cycles after the intake cycle of its later bit. A track-1 beat
+appears on the port exactly at its due time when the sink is ready. A track-2 bit's intake cycle is that of
+its partner track-1 bit, or of the next track-1 bit for a slip bit, and a track-2 beat appears at the later
+of its due time and one cycle after the previous track-2 beat. Within the read-length limit of the
+architecture manual, a track-2 beat is at most 10 cycles late at +5x10^-4.
+
+Register map
+------------
+
+Registers are 32-bit words. Reserved bits read as zero and ignore writes. Access types: RW read-write, RO
+read-only (writes have no effect and complete normally), W1C write one to clear, WC any write clears, W1S
+write one to set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x414C5301
+     - block identifier
+   * - 0x0004
+     - CTRL
+     - RW, W1S
+     - 0
+     - [0] LMS_EN, [1] LMS_KD (1 known-data, 0 decision-directed), [2] SWAP (W1S, reads 1 while a swap is
+       pending), [3] CAP_ARM (W1S, reads 1 while armed or capturing)
+   * - 0x0008
+     - STATUS
+     - RO
+     - 0x10
+     - [0] T2_LOCK, [1] READ_ACTIVE, [2] ACTIVE_BANK, [3] SWAP_PENDING, [5:4] BANK0_STATE, [7:6]
+       BANK1_STATE (0 free, 1 active, 2 draining), [8] CAP_BUSY, [9] CAP_DONE, [11:10] FRAME1, [13:12]
+       FRAME2 (0 idle, 1 preamble, 2 sync, 3 data)
+   * - 0x000C
+     - STICKY
+     - W1C
+     - 0
+     - [0] SAT1, [1] SAT2, [2] GAP, [3] MISS1, [4] MISS2, [5] TRUNC1, [6] TRUNC2, [7] LATE1, [8] LATE2,
+       [9] OVERRUN, [10] OVFL1, [11] OVFL2, [12] UNDER1, [13] UNDER2, [14] LOCKLOSS
+   * - 0x0010
+     - LATENCY
+     - RW
+     - 590
+     - [9:0] fixed latency in cycles
+   * - 0x0014
+     - FRAME
+     - RW
+     - 0x12800040
+     - [9:0] PRE_DET (64), [25:16] SYNC_WIN (640), [30:28] SYNC_TOL (1)
+   * - 0x0018
+     - SYNC1
+     - RW
+     - 0x1ACFFC1D
+     - track-1 sync mark, bit 31 written first
+   * - 0x001C
+     - SYNC2
+     - RW
+     - 0x1ACFFC1D
+     - track-2 sync mark
+   * - 0x0020
+     - DET
+     - RW
+     - 0x408
+     - [7:0] LLR_SCALE (8), [11:8] BM_SHIFT (4)
+   * - 0x0024
+     - LOOP
+     - RW
+     - see fields
+     - [3:0] ACQ_KP, [7:4] ACQ_KI, [11:8] TRK_KP, [15:12] TRK_KI, [25:16] ACQ_LEN in cycles
+   * - 0x0028
+     - PREEQ
+     - RW
+     - see fields
+     - [7:0] P0, [15:8] P1, [23:16] P2, signed acquisition pre-equalizer taps
+   * - 0x002C
+     - LMS
+     - RW
+     - 10
+     - [3:0] MU, the LMS step shift
+   * - 0x0030
+     - LOCK
+     - RW
+     - 48
+     - [7:0] LOCK_THR
+   * - 0x0040, 0x0044
+     - SATCNT1, SATCNT2
+     - WC
+     - 0
+     - [15:0] saturated samples per reader, saturating
+   * - 0x0048, 0x004C
+     - MISSCNT1, MISSCNT2
+     - WC
+     - 0
+     - [15:0] sync misses per track, saturating
+   * - 0x0050, 0x0054
+     - DROPCNT1, DROPCNT2
+     - WC
+     - 0
+     - [15:0] beats dropped by the overflow rule, saturating
+   * - 0x0058, 0x005C
+     - ENDCNT1, ENDCNT2
+     - WC
+     - 0
+     - [15:0] sector ends dropped while a held tlast beat waited, saturating
+   * - 0x1000 to 0x1FFF
+     - BANK0
+     - RW
+     - 0
+     - coefficient bank 0, layout below
+   * - 0x2000 to 0x2FFF
+     - BANK1
+     - RW
+     - 0
+     - coefficient bank 1
+   * - 0x8000 to 0xFFFF
+     - CAPTURE
+     - RO
+     - 
+     - capture SRAM, step ``i`` at 0x8000 + 8i (bits 31:0) and 0x8004 + 8i (bits 38:32)
+
+LOOP resets to 0x00C83A5B (ACQ_KP 11, ACQ_KI 5, TRK_KP 10, TRK_KI 3, ACQ_LEN 200) and PREEQ to
+0x00004000 (P0 0, P1 64, P2 0). The gain sets and their margins are given in the architecture manual.
+
+Bank layout
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset in bank
+     - content
+   * - 0x000 + 4 (12 f + i)
+     - FIR coefficient ``i`` of filter ``f`` (0 F11, 1 F21, 2 F12, 3 F22), bits 9:0 signed, read
+       sign-extended
+   * - 0x100
+     - own target: [7:0] g0, [15:8] g1, [23:16] f0, [31:24] f1, signed
+   * - 0x104
+     - cross target: [7:0] c0, [15:8] c1 (track 2 into y1), [23:16] d0, [31:24] d1 (track 1 into y2)
+   * - 0x400 + 4 n, n < 368
+     - perceptron weight ``n``, bits 7:0 signed
+   * - 0xA00 + 4 n, n < 34
+     - perceptron bias ``n``, bits 7:0 signed
+
+Every other offset in a bank window is unmapped. A write of a coefficient sets the top ten bits of its
+LMS accumulator and clears the eight fraction bits.
+
+Capture record
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 7:0
+     - y1 sample of the step
+   * - 15:8
+     - y2 sample of the step
+   * - 16, 17
+     - track-1 known bit and its valid flag
+   * - 18, 19
+     - track-2 known bit and its valid flag
+   * - 23:20
+     - phase bin
+   * - 25:24
+     - step type (0 normal, 1 track-2 slip, 2 track-1 slip, 3 padding)
+   * - 26
+     - bank bit
+   * - 38:27
+     - time stamp
+
+APB timing and errors
+~~~~~~~~~~~~~~~~~~~~~
+
+Every access takes exactly one wait state, so PREADY is high in the second cycle of the access phase and
+read data and PSLVERR are registered. PSLVERR is
+returned for an unmapped address, a write to a bank that is active or draining, a write to the capture
+window, and a capture read while capturing. A write with an error has no effect, and a read with an error
+returns zero.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - APB write and LMS update on one coefficient
+     - cannot meet, because APB writes only a free bank and LMS updates only a bank in use
+   * - APB read and LMS update of one coefficient in one cycle
+     - the read returns the value before the update
+   * - APB write to the bank that a swap activates, in the cycle the swap would apply
+     - the write completes and the swap is applied at the next cycle at which its rule holds
+   * - SWAP written while a swap is pending
+     - no effect; one swap is pending at most
+   * - CAP_ARM written while armed or capturing
+     - no effect
+   * - APB read of the capture window while capturing
+     - PSLVERR, reads zero
+   * - W1C of a sticky bit in the cycle its event recurs
+     - the bit stays set
+   * - WC of a counter in the cycle it counts
+     - the counter holds the count of that cycle afterwards
+
+Step record
+-----------
+
+Steps pass from als_frm to the detector and on to als_out as 47-bit records. The low 31 bits travel with
+the LLRs after a pass; the samples stay in the alignment FIFOs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 1:0
+     - type: 0 normal, 1 track-2 slip, 2 track-1 slip, 3 padding
+   * - 5:2
+     - phase bin
+   * - 6
+     - bank bit
+   * - 7
+     - first step of a read
+   * - 8
+     - last real step of a read
+   * - 9, 10, 11
+     - track-1 bit is a data bit, is data bit 0, is the sector's last (or last received) bit
+   * - 12, 13, 14
+     - the same for track 2
+   * - 15, 16
+     - track-1 known bit and valid flag
+   * - 17, 18
+     - track-2 known bit and valid flag
+   * - 30:19
+     - time stamp, the intake cycle of the step's track-1 lane modulo 4096
+   * - 38:31
+     - y1 sample
+   * - 46:39
+     - y2 sample
+
+Flags of a track that the step does not advance are zero.
+
+Unit boundaries
+---------------
+
+Signals between units carry the producing unit's prefix. Delays are exact and are counted in cycles from
+the intake register of the samples concerned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from, to
+     - signals
+     - meaning
+   * - als_eq to als_itr
+     - eq_x1, eq_x2 (2 x 7), eq_rd, eq_sor
+     - intake samples with absent ones zeroed, read flag, first cycle of a read
+   * - als_itr to als_eq
+     - itr_kind (2 x 2), itr_bin (2 x 4), itr_r1, itr_r2 (3 x 8), itr_rd, itr_sor
+     - per track-1 lane: 0 normal, 1 track-2 slip then normal, 2 track-1 slip; interpolated samples in
+       time order in lanes 0 up
+   * - als_eq to als_frm
+     - eq_y1 (2 x 8), eq_y2 (3 x 8), eq_kind, eq_bin, eq_rd, eq_sor, eq_bank
+     - equalized samples and their slot information, ``ALS_FRONT_LAT`` after intake
+   * - als_frm to als_eq
+     - frm_dec1 (2), frm_dec1_vld
+     - track-1 early decisions, ``ALS_FRM_DEC_LAT`` after the samples reach als_frm
+   * - als_frm to als_eq
+     - frm_lms_vld, frm_lms_e1, frm_lms_e2 (9 each), frm_lms_bank
+     - LMS errors, ``ALS_FRM_LMS_LAT`` after the samples reach als_frm
+   * - als_frm to als_itr
+     - frm_ted_vld, frm_ted (11)
+     - tracking timing error of track 2, ``ALS_FRM_TED_LAT`` after the samples reach als_frm
+   * - als_frm to als_det
+     - frm_step_vld (2), frm_step (2 x 47)
+     - issued steps, lane 0 first, lane 1 valid only with lane 0
+   * - als_det to als_out
+     - det_vld (2), det_rec (2 x 31), det_llr1, det_llr2 (2 x 14)
+     - steps leaving the pass in order with their LLRs
+   * - als_csr to units
+     - configuration fields, both banks' targets, the bank bit for new samples
+     - 
+   * - units to als_csr
+     - event pulses and counts for the sticky bits and counters, framing states, lock
+     - 

@@ -1,0 +1,4 @@
+rtl/common/als_sync.v
+rtl/common/als_rst_sync.v
+rtl/common/als_ram_1r1w.v
+rtl/common/als_ram_sp.v

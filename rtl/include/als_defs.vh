@@ -1,0 +1,128 @@
+`ifndef ALS_DEFS_VH
+`define ALS_DEFS_VH
+
+// every module includes the whole set and uses a part of it
+/* verilator lint_off UNUSEDPARAM */
+
+// samples
+localparam integer ALS_ADC_W = 7;
+localparam integer ALS_LANES = 2;
+localparam integer ALS_T2_LANES = 3;
+localparam integer ALS_RI_W = 8;
+localparam integer ALS_Y_W = 8;
+
+// equalizer
+localparam integer ALS_TAPS = 12;
+localparam integer ALS_COEF_W = 10;
+localparam integer ALS_COEF_FRAC = 8;
+localparam integer ALS_COEF_ACC_W = ALS_COEF_W + ALS_COEF_FRAC;
+localparam integer ALS_FIR_NUM = 4;
+localparam integer ALS_FIR_F11 = 0;
+localparam integer ALS_FIR_F21 = 1;
+localparam integer ALS_FIR_F12 = 2;
+localparam integer ALS_FIR_F22 = 3;
+localparam integer ALS_COEF_NUM = ALS_FIR_NUM * ALS_TAPS;
+localparam integer ALS_MAIN_TAP = 5;
+localparam integer ALS_TGT_W = 8;
+localparam integer ALS_TE_W = 10;
+localparam integer ALS_LMS_E_W = 9;
+
+// timing loop
+localparam integer ALS_TAU_FRAC = 24;
+localparam integer ALS_TAU_W = 28;
+localparam integer ALS_MU_W = 6;
+localparam integer ALS_BIN_W = 4;
+localparam integer ALS_TED_W = 11;
+localparam integer ALS_LOOP_DLY_ACQ = 10;
+localparam integer ALS_LOOP_DLY_TRK = 16;
+
+// fixed pipeline offsets
+localparam integer ALS_INTAKE_LAT = 2;
+localparam integer ALS_ITR_LAT = 6;
+localparam integer ALS_FIR_LAT = 4;
+localparam integer ALS_FRONT_LAT = ALS_INTAKE_LAT + ALS_ITR_LAT + ALS_FIR_LAT;
+localparam integer ALS_FRM_DEC_LAT = 3;
+localparam integer ALS_FRM_LMS_LAT = 6;
+localparam integer ALS_FRM_TED_LAT = 4;
+localparam integer ALS_LMS_DLY = 16;
+localparam integer ALS_LMS_PERIOD = 4;
+
+// step record
+localparam integer ALS_STAMP_W = 12;
+localparam [1:0] ALS_ST_NORMAL = 2'd0;
+localparam [1:0] ALS_ST_SLIP2 = 2'd1;
+localparam [1:0] ALS_ST_SLIP1 = 2'd2;
+localparam [1:0] ALS_ST_PAD = 2'd3;
+
+localparam integer ALS_SR_TYPE_LSB = 0;
+localparam integer ALS_SR_BIN_LSB = 2;
+localparam integer ALS_SR_BANK = 6;
+localparam integer ALS_SR_SOR = 7;
+localparam integer ALS_SR_EOR = 8;
+localparam integer ALS_SR_DAT1 = 9;
+localparam integer ALS_SR_FIRST1 = 10;
+localparam integer ALS_SR_LAST1 = 11;
+localparam integer ALS_SR_DAT2 = 12;
+localparam integer ALS_SR_FIRST2 = 13;
+localparam integer ALS_SR_LAST2 = 14;
+localparam integer ALS_SR_KB1 = 15;
+localparam integer ALS_SR_KV1 = 16;
+localparam integer ALS_SR_KB2 = 17;
+localparam integer ALS_SR_KV2 = 18;
+localparam integer ALS_SR_STAMP_LSB = 19;
+localparam integer ALS_SR_CTL_W = 31;
+localparam integer ALS_SR_Y1_LSB = 31;
+localparam integer ALS_SR_Y2_LSB = 39;
+localparam integer ALS_SR_W = 47;
+
+// detector
+localparam integer ALS_STATES = 16;
+localparam integer ALS_PM_W = 12;
+localparam integer ALS_BM_W = 9;
+localparam integer ALS_LLR_W = 14;
+localparam integer ALS_WIN = 64;
+localparam integer ALS_WARM = 32;
+localparam integer ALS_DET_LAT = 186;
+
+// output
+localparam integer ALS_OUT_LLR_W = 6;
+localparam integer ALS_OUT_LLR_MAX = 31;
+localparam integer ALS_OUT_BUF_DEPTH = 256;
+localparam integer ALS_LATENCY_W = 10;
+localparam integer ALS_LATENCY_DEFAULT = 590;
+
+// sector format
+localparam integer ALS_SECTOR_BITS = 36864;
+localparam integer ALS_SYNC_W = 32;
+localparam integer ALS_KD_FIFO_BITS = 64;
+localparam integer ALS_STEP_FIFO_DEPTH = 512;
+localparam integer ALS_ALIGN1_DEPTH = 512;
+localparam integer ALS_ALIGN2_DEPTH = 64;
+
+// framing states
+localparam [1:0] ALS_FS_IDLE = 2'd0;
+localparam [1:0] ALS_FS_PRE = 2'd1;
+localparam [1:0] ALS_FS_SYNC = 2'd2;
+localparam [1:0] ALS_FS_DATA = 2'd3;
+
+// bank states
+localparam [1:0] ALS_BK_FREE = 2'd0;
+localparam [1:0] ALS_BK_ACTIVE = 2'd1;
+localparam [1:0] ALS_BK_DRAINING = 2'd2;
+
+// perceptron
+localparam integer ALS_NN_IN = 20;
+localparam integer ALS_NN_HID = 8;
+localparam integer ALS_NN_LAYERS = 4;
+localparam integer ALS_NN_OUT = 2;
+localparam integer ALS_NN_W_NUM = 368;
+localparam integer ALS_NN_B_NUM = 34;
+
+// apb and registers
+localparam integer ALS_APB_AW = 16;
+localparam integer ALS_CAP_STEPS = 4096;
+localparam integer ALS_CAP_W = 39;
+
+/* verilator lint_on UNUSEDPARAM */
+
+`endif
