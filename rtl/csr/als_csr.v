@@ -1,0 +1,530 @@
+module als_csr (
+    input wire clk,
+    input wire rst_n,
+
+    // apb4
+    input  wire [15:0] paddr_i,
+    input  wire        psel_i,
+    input  wire        penable_i,
+    input  wire        pwrite_i,
+    input  wire [31:0] pwdata_i,
+    output wire        pready_o,
+    output reg  [31:0] prdata_o,
+    output reg         pslverr_o,
+
+    input wire read_gate_i,
+
+    // equalizer and lms
+    output wire       csr_bank_o,
+    output wire       csr_lms_en_o,
+    output wire       csr_lms_kd_o,
+    output wire [3:0] csr_lms_mu_o,
+    output reg  [6:0] csr_coef_addr_o,
+    output reg        csr_coef_wr_o,
+    output reg  [9:0] csr_coef_wdata_o,
+    input  wire [9:0] eq_coef_rdata_i,
+
+    // timing loop
+    output wire [ 3:0] csr_acq_kp_o,
+    output wire [ 3:0] csr_acq_ki_o,
+    output wire [ 3:0] csr_trk_kp_o,
+    output wire [ 3:0] csr_trk_ki_o,
+    output wire [ 9:0] csr_acq_len_o,
+    output wire [23:0] csr_preeq_o,
+    output wire [ 7:0] csr_lock_thr_o,
+
+    // framing
+    output wire [ 9:0] csr_pre_det_o,
+    output wire [ 9:0] csr_sync_win_o,
+    output wire [ 2:0] csr_sync_tol_o,
+    output wire [31:0] csr_sync1_o,
+    output wire [31:0] csr_sync2_o,
+
+    // targets, detector and output
+    output wire [63:0] csr_tgt0_o,
+    output wire [63:0] csr_tgt1_o,
+    output wire [ 3:0] csr_bm_shift_o,
+    output wire [ 9:0] csr_latency_o,
+    output wire [ 7:0] csr_llr_scale_o,
+
+    // perceptron weights and biases, both banks
+    output wire [8*402-1:0] csr_nn0_o,
+    output wire [8*402-1:0] csr_nn1_o,
+
+    // status
+    input wire       itr_lock_i,
+    input wire [1:0] frm_fs1_i,
+    input wire [1:0] frm_fs2_i,
+    input wire       frm_busy_i,
+    input wire       det_busy_i,
+    input wire       out_busy_i,
+    input wire [1:0] det_vld_i,
+    input wire [1:0] det_bank_i,
+
+    // events
+    input wire [1:0] eq_sat1_i,
+    input wire [1:0] eq_sat2_i,
+    input wire       eq_gap_i,
+    input wire       frm_miss1_i,
+    input wire       frm_miss2_i,
+    input wire       frm_trunc1_i,
+    input wire       frm_trunc2_i,
+    input wire       frm_overrun_i,
+    input wire       frm_under1_i,
+    input wire       frm_under2_i,
+    input wire       frm_lockloss_i,
+    input wire       out_late1_i,
+    input wire       out_late2_i,
+    input wire       out_drop1_i,
+    input wire       out_drop2_i,
+    input wire       out_enddrop1_i,
+    input wire       out_enddrop2_i
+);
+
+  `include "als_defs.vh"
+
+  localparam [31:0] ID_VALUE = 32'h414C_5301;
+  localparam [31:0] FRAME_RESET = 32'h1280_0040;
+  localparam [31:0] SYNC_RESET = 32'h1ACF_FC1D;
+  localparam [31:0] DET_RESET = 32'h0000_0408;
+  localparam [31:0] LOOP_RESET = 32'h00C8_3A5B;
+  localparam [31:0] PREEQ_RESET = 32'h0000_4000;
+  localparam integer NN_NUM = ALS_NN_W_NUM + ALS_NN_B_NUM;
+  localparam integer STICKY_W = 15;
+  localparam integer CNT_W = 16;
+  localparam integer IDLE_GUARD = 16;
+
+  // register offsets
+  localparam [15:0] A_ID = 16'h0000;
+  localparam [15:0] A_CTRL = 16'h0004;
+  localparam [15:0] A_STATUS = 16'h0008;
+  localparam [15:0] A_STICKY = 16'h000C;
+  localparam [15:0] A_LATENCY = 16'h0010;
+  localparam [15:0] A_FRAME = 16'h0014;
+  localparam [15:0] A_SYNC1 = 16'h0018;
+  localparam [15:0] A_SYNC2 = 16'h001C;
+  localparam [15:0] A_DET = 16'h0020;
+  localparam [15:0] A_LOOP = 16'h0024;
+  localparam [15:0] A_PREEQ = 16'h0028;
+  localparam [15:0] A_LMS = 16'h002C;
+  localparam [15:0] A_LOCK = 16'h0030;
+  localparam [15:0] A_SATCNT1 = 16'h0040;
+  localparam [15:0] A_SATCNT2 = 16'h0044;
+  localparam [15:0] A_MISSCNT1 = 16'h0048;
+  localparam [15:0] A_MISSCNT2 = 16'h004C;
+  localparam [15:0] A_DROPCNT1 = 16'h0050;
+  localparam [15:0] A_DROPCNT2 = 16'h0054;
+  localparam [15:0] A_ENDCNT1 = 16'h0058;
+  localparam [15:0] A_ENDCNT2 = 16'h005C;
+
+  // control registers
+  reg                 lms_en_q;
+  reg                 lms_kd_q;
+  reg  [         9:0] latency_q;
+  reg  [        31:0] frame_q;
+  reg  [        31:0] sync1_q;
+  reg  [        31:0] sync2_q;
+  reg  [        11:0] det_q;
+  reg  [        25:0] loop_q;
+  reg  [        23:0] preeq_q;
+  reg  [         3:0] lms_mu_q;
+  reg  [         7:0] lock_thr_q;
+  reg  [        31:0] tgt_own_q                                   [         0:1];
+  reg  [        31:0] tgt_cross_q                                 [         0:1];
+  reg  [         7:0] nn_q                                        [0:2*NN_NUM-1];
+
+  // bank control
+  reg                 bank_act_q;
+  reg                 drain_q;
+  reg                 swap_pend_q;
+  reg  [         4:0] idle_cnt_q;
+
+  // status
+  reg  [STICKY_W-1:0] sticky_q;
+  reg  [   CNT_W-1:0] sat_cnt1_q;
+  reg  [   CNT_W-1:0] sat_cnt2_q;
+  reg  [   CNT_W-1:0] miss_cnt1_q;
+  reg  [   CNT_W-1:0] miss_cnt2_q;
+  reg  [   CNT_W-1:0] drop_cnt1_q;
+  reg  [   CNT_W-1:0] drop_cnt2_q;
+  reg  [   CNT_W-1:0] end_cnt1_q;
+  reg  [   CNT_W-1:0] end_cnt2_q;
+
+  // apb access phase, one wait state
+  reg                 wait_q;
+  reg  [        31:0] rdata_s1;
+  reg                 err_s1;
+
+  wire                access_s0 = psel_i && penable_i;
+  wire                first_s0 = access_s0 && !wait_q;
+  wire                done_s0 = access_s0 && wait_q;
+  wire                wr_done_s0 = done_s0 && pwrite_i && !err_s1;
+
+  assign pready_o = done_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= 1'b0;
+    end else if (done_s0) begin
+      wait_q <= 1'b0;
+    end else if (first_s0) begin
+      wait_q <= 1'b1;
+    end
+  end
+
+  // address decode
+  wire in_bank0_s0 = paddr_i[15:12] == 4'h1;
+  wire in_bank1_s0 = paddr_i[15:12] == 4'h2;
+  wire in_bank_s0 = in_bank0_s0 || in_bank1_s0;
+  wire addr_bank_s0 = in_bank1_s0;
+  wire [11:0] bank_off_s0 = paddr_i[11:0];
+  wire        coef_hit_s0 = in_bank_s0 && (bank_off_s0[11:8] == 4'h0) && (bank_off_s0[7:2] < 6'd48) &&
+                            (bank_off_s0[1:0] == 2'b00);
+  wire own_hit_s0 = in_bank_s0 && (bank_off_s0 == 12'h100);
+  wire cross_hit_s0 = in_bank_s0 && (bank_off_s0 == 12'h104);
+  wire [9:0] wgt_idx_s0 = bank_off_s0[11:2] - 10'h100;
+  wire [9:0] bias_idx_s0 = bank_off_s0[11:2] - 10'h280;
+  wire        wgt_hit_s0 = in_bank_s0 && (bank_off_s0 >= 12'h400) && (wgt_idx_s0 < ALS_NN_W_NUM[9:0]) &&
+                           (bank_off_s0[1:0] == 2'b00);
+  wire        bias_hit_s0 = in_bank_s0 && (bank_off_s0 >= 12'hA00) && (bias_idx_s0 < ALS_NN_B_NUM[9:0]) &&
+                            (bank_off_s0[1:0] == 2'b00);
+  wire [9:0] nn_index_s0 = wgt_hit_s0 ? wgt_idx_s0 : (bias_idx_s0 + ALS_NN_W_NUM[9:0]);
+  wire [9:0] nn_addr_s0 = addr_bank_s0 ? (nn_index_s0 + NN_NUM[9:0]) : nn_index_s0;
+  wire bank_hit_s0 = coef_hit_s0 || own_hit_s0 || cross_hit_s0 || wgt_hit_s0 || bias_hit_s0;
+
+  reg reg_hit_s0;
+  reg [31:0] reg_rdata_s0;
+
+  wire [ 1:0] bank0_state = (bank_act_q == 1'b0) ? ALS_BK_ACTIVE :
+                            (drain_q ? ALS_BK_DRAINING : ALS_BK_FREE);
+  wire [ 1:0] bank1_state = (bank_act_q == 1'b1) ? ALS_BK_ACTIVE :
+                            (drain_q ? ALS_BK_DRAINING : ALS_BK_FREE);
+  wire bank_free_s0 = (addr_bank_s0 != bank_act_q) && !drain_q;
+  wire read_active = read_gate_i || frm_busy_i || det_busy_i || out_busy_i;
+
+  always @(*) begin
+    reg_hit_s0   = 1'b1;
+    reg_rdata_s0 = 32'd0;
+    case (paddr_i)
+      A_ID: reg_rdata_s0 = ID_VALUE;
+      A_CTRL: reg_rdata_s0 = {28'd0, 1'b0, swap_pend_q, lms_kd_q, lms_en_q};
+      A_STATUS:
+      reg_rdata_s0 = {
+        16'd0,
+        2'd0,
+        frm_fs2_i,
+        frm_fs1_i,
+        2'd0,
+        bank1_state,
+        bank0_state,
+        swap_pend_q,
+        bank_act_q,
+        read_active,
+        itr_lock_i
+      };
+      A_STICKY: reg_rdata_s0 = {{(32 - STICKY_W) {1'b0}}, sticky_q};
+      A_LATENCY: reg_rdata_s0 = {22'd0, latency_q};
+      A_FRAME: reg_rdata_s0 = frame_q;
+      A_SYNC1: reg_rdata_s0 = sync1_q;
+      A_SYNC2: reg_rdata_s0 = sync2_q;
+      A_DET: reg_rdata_s0 = {20'd0, det_q};
+      A_LOOP: reg_rdata_s0 = {6'd0, loop_q};
+      A_PREEQ: reg_rdata_s0 = {8'd0, preeq_q};
+      A_LMS: reg_rdata_s0 = {28'd0, lms_mu_q};
+      A_LOCK: reg_rdata_s0 = {24'd0, lock_thr_q};
+      A_SATCNT1: reg_rdata_s0 = {16'd0, sat_cnt1_q};
+      A_SATCNT2: reg_rdata_s0 = {16'd0, sat_cnt2_q};
+      A_MISSCNT1: reg_rdata_s0 = {16'd0, miss_cnt1_q};
+      A_MISSCNT2: reg_rdata_s0 = {16'd0, miss_cnt2_q};
+      A_DROPCNT1: reg_rdata_s0 = {16'd0, drop_cnt1_q};
+      A_DROPCNT2: reg_rdata_s0 = {16'd0, drop_cnt2_q};
+      A_ENDCNT1: reg_rdata_s0 = {16'd0, end_cnt1_q};
+      A_ENDCNT2: reg_rdata_s0 = {16'd0, end_cnt2_q};
+      default: reg_hit_s0 = 1'b0;
+    endcase
+  end
+
+  // bank read data
+  reg [31:0] bank_rdata_s0;
+
+  always @(*) begin
+    bank_rdata_s0 = 32'd0;
+    if (coef_hit_s0) begin
+      bank_rdata_s0 = {{22{eq_coef_rdata_i[9]}}, eq_coef_rdata_i};
+    end else if (own_hit_s0) begin
+      bank_rdata_s0 = tgt_own_q[addr_bank_s0];
+    end else if (cross_hit_s0) begin
+      bank_rdata_s0 = tgt_cross_q[addr_bank_s0];
+    end else if (wgt_hit_s0 || bias_hit_s0) begin
+      bank_rdata_s0 = {{24{nn_q[nn_addr_s0][7]}}, nn_q[nn_addr_s0]};
+    end
+  end
+
+  always @(*) begin
+    csr_coef_addr_o = {addr_bank_s0, bank_off_s0[7:2]};
+  end
+
+  // error and read data, first access cycle
+  wire err_s0 = !(reg_hit_s0 || bank_hit_s0) || (pwrite_i && bank_hit_s0 && !bank_free_s0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_s1 <= 32'd0;
+      err_s1   <= 1'b0;
+    end else if (first_s0) begin
+      err_s1   <= err_s0;
+      rdata_s1 <= (err_s0 || pwrite_i) ? 32'd0 : (bank_hit_s0 ? bank_rdata_s0 : reg_rdata_s0);
+    end
+  end
+
+  always @(*) begin
+    prdata_o  = done_s0 ? rdata_s1 : 32'd0;
+    pslverr_o = done_s0 && err_s1;
+  end
+
+  // coefficient writes
+  always @(*) begin
+    csr_coef_wr_o    = wr_done_s0 && coef_hit_s0;
+    csr_coef_wdata_o = pwdata_i[9:0];
+  end
+
+  // control registers
+  wire wr_reg = wr_done_s0 && reg_hit_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lms_en_q   <= 1'b0;
+      lms_kd_q   <= 1'b0;
+      latency_q  <= ALS_LATENCY_DEFAULT[9:0];
+      frame_q    <= FRAME_RESET;
+      sync1_q    <= SYNC_RESET;
+      sync2_q    <= SYNC_RESET;
+      det_q      <= DET_RESET[11:0];
+      loop_q     <= LOOP_RESET[25:0];
+      preeq_q    <= PREEQ_RESET[23:0];
+      lms_mu_q   <= 4'd10;
+      lock_thr_q <= 8'd48;
+    end else if (wr_reg) begin
+      case (paddr_i)
+        A_CTRL: begin
+          lms_en_q <= pwdata_i[0];
+          lms_kd_q <= pwdata_i[1];
+        end
+        A_LATENCY: latency_q <= pwdata_i[9:0];
+        A_FRAME: frame_q <= {1'b0, pwdata_i[30:28], 2'd0, pwdata_i[25:16], 6'd0, pwdata_i[9:0]};
+        A_SYNC1: sync1_q <= pwdata_i;
+        A_SYNC2: sync2_q <= pwdata_i;
+        A_DET: det_q <= pwdata_i[11:0];
+        A_LOOP: loop_q <= pwdata_i[25:0];
+        A_PREEQ: preeq_q <= pwdata_i[23:0];
+        A_LMS: lms_mu_q <= pwdata_i[3:0];
+        A_LOCK: lock_thr_q <= pwdata_i[7:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // targets and perceptron parameters
+  integer n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tgt_own_q[0]   <= 32'd0;
+      tgt_own_q[1]   <= 32'd0;
+      tgt_cross_q[0] <= 32'd0;
+      tgt_cross_q[1] <= 32'd0;
+    end else if (wr_done_s0 && own_hit_s0) begin
+      tgt_own_q[addr_bank_s0] <= pwdata_i;
+    end else if (wr_done_s0 && cross_hit_s0) begin
+      tgt_cross_q[addr_bank_s0] <= pwdata_i;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (n = 0; n < 2 * NN_NUM; n = n + 1) begin
+        nn_q[n] <= 8'd0;
+      end
+    end else if (wr_done_s0 && (wgt_hit_s0 || bias_hit_s0)) begin
+      nn_q[nn_addr_s0] <= pwdata_i[7:0];
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NN_NUM; g = g + 1) begin : g_nn
+      assign csr_nn0_o[8*g+:8] = nn_q[g];
+      assign csr_nn1_o[8*g+:8] = nn_q[g+NN_NUM];
+    end
+  endgenerate
+
+  // bank swap
+  wire swap_wr = wr_done_s0 && (paddr_i == A_CTRL) && pwdata_i[2];
+  wire other_wr = wr_done_s0 && bank_hit_s0 && (addr_bank_s0 != bank_act_q);
+  wire gap_both = (frm_fs1_i == ALS_FS_IDLE || frm_fs1_i == ALS_FS_PRE) &&
+                  (frm_fs2_i == ALS_FS_IDLE || frm_fs2_i == ALS_FS_PRE);
+  wire swap_now = swap_pend_q && !drain_q && !other_wr && (!read_gate_i || gap_both);
+  wire pipe_idle = !read_gate_i && (idle_cnt_q == IDLE_GUARD[4:0]) && !frm_busy_i && !det_busy_i &&
+                   !out_busy_i;
+  wire new_left = (det_vld_i[0] && (det_bank_i[0] == bank_act_q)) ||
+                  (det_vld_i[1] && (det_bank_i[1] == bank_act_q));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_cnt_q <= 5'd0;
+    end else if (read_gate_i) begin
+      idle_cnt_q <= 5'd0;
+    end else if (idle_cnt_q != IDLE_GUARD[4:0]) begin
+      idle_cnt_q <= idle_cnt_q + 5'd1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_act_q  <= 1'b0;
+      drain_q     <= 1'b0;
+      swap_pend_q <= 1'b0;
+    end else begin
+      if (swap_now) begin
+        bank_act_q  <= ~bank_act_q;
+        drain_q     <= 1'b1;
+        swap_pend_q <= 1'b0;
+      end else begin
+        if (swap_wr) begin
+          swap_pend_q <= 1'b1;
+        end
+        if (drain_q && (pipe_idle || new_left)) begin
+          drain_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign csr_bank_o = bank_act_q;
+
+  // sticky bits
+  wire [STICKY_W-1:0] events = {
+    frm_lockloss_i,
+    frm_under2_i,
+    frm_under1_i,
+    out_drop2_i,
+    out_drop1_i,
+    frm_overrun_i,
+    out_late2_i,
+    out_late1_i,
+    frm_trunc2_i,
+    frm_trunc1_i,
+    frm_miss2_i,
+    frm_miss1_i,
+    eq_gap_i,
+    |eq_sat2_i,
+    |eq_sat1_i
+  };
+  wire [STICKY_W-1:0] sticky_clr = (wr_done_s0 && (paddr_i == A_STICKY)) ? pwdata_i[STICKY_W-1:0] :
+                                   {STICKY_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sticky_q <= {STICKY_W{1'b0}};
+    end else begin
+      sticky_q <= (sticky_q & ~sticky_clr) | events;
+    end
+  end
+
+  // counters
+  wire clr_sat1 = wr_done_s0 && (paddr_i == A_SATCNT1);
+  wire clr_sat2 = wr_done_s0 && (paddr_i == A_SATCNT2);
+  wire clr_miss1 = wr_done_s0 && (paddr_i == A_MISSCNT1);
+  wire clr_miss2 = wr_done_s0 && (paddr_i == A_MISSCNT2);
+  wire clr_drop1 = wr_done_s0 && (paddr_i == A_DROPCNT1);
+  wire clr_drop2 = wr_done_s0 && (paddr_i == A_DROPCNT2);
+  wire clr_end1 = wr_done_s0 && (paddr_i == A_ENDCNT1);
+  wire clr_end2 = wr_done_s0 && (paddr_i == A_ENDCNT2);
+
+  als_csr_counter u_sat_cnt1 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr_i(clr_sat1),
+      .inc_i(eq_sat1_i),
+      .cnt_o(sat_cnt1_q)
+  );
+
+  als_csr_counter u_sat_cnt2 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr_i(clr_sat2),
+      .inc_i(eq_sat2_i),
+      .cnt_o(sat_cnt2_q)
+  );
+
+  als_csr_counter u_miss_cnt1 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr_i(clr_miss1),
+      .inc_i({1'b0, frm_miss1_i}),
+      .cnt_o(miss_cnt1_q)
+  );
+
+  als_csr_counter u_miss_cnt2 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr_i(clr_miss2),
+      .inc_i({1'b0, frm_miss2_i}),
+      .cnt_o(miss_cnt2_q)
+  );
+
+  als_csr_counter u_drop_cnt1 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr_i(clr_drop1),
+      .inc_i({1'b0, out_drop1_i}),
+      .cnt_o(drop_cnt1_q)
+  );
+
+  als_csr_counter u_drop_cnt2 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr_i(clr_drop2),
+      .inc_i({1'b0, out_drop2_i}),
+      .cnt_o(drop_cnt2_q)
+  );
+
+  als_csr_counter u_end_cnt1 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr_i(clr_end1),
+      .inc_i({1'b0, out_enddrop1_i}),
+      .cnt_o(end_cnt1_q)
+  );
+
+  als_csr_counter u_end_cnt2 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr_i(clr_end2),
+      .inc_i({1'b0, out_enddrop2_i}),
+      .cnt_o(end_cnt2_q)
+  );
+
+  // configuration outputs
+  assign csr_lms_en_o = lms_en_q;
+  assign csr_lms_kd_o = lms_kd_q;
+  assign csr_lms_mu_o = lms_mu_q;
+  assign csr_acq_kp_o = loop_q[3:0];
+  assign csr_acq_ki_o = loop_q[7:4];
+  assign csr_trk_kp_o = loop_q[11:8];
+  assign csr_trk_ki_o = loop_q[15:12];
+  assign csr_acq_len_o = loop_q[25:16];
+  assign csr_preeq_o = preeq_q;
+  assign csr_lock_thr_o = lock_thr_q;
+  assign csr_pre_det_o = frame_q[9:0];
+  assign csr_sync_win_o = frame_q[25:16];
+  assign csr_sync_tol_o = frame_q[30:28];
+  assign csr_sync1_o = sync1_q;
+  assign csr_sync2_o = sync2_q;
+  assign csr_tgt0_o = {tgt_cross_q[0], tgt_own_q[0]};
+  assign csr_tgt1_o = {tgt_cross_q[1], tgt_own_q[1]};
+  assign csr_bm_shift_o = det_q[11:8];
+  assign csr_llr_scale_o = det_q[7:0];
+  assign csr_latency_o = latency_q;
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/csr/als_csr_counter.v
+rtl/csr/als_csr.v

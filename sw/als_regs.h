@@ -1,0 +1,112 @@
+#ifndef ALS_REGS_H
+#define ALS_REGS_H
+
+/* register offsets from the block's APB base */
+#define ALS_ID 0x0000u
+#define ALS_CTRL 0x0004u
+#define ALS_STATUS 0x0008u
+#define ALS_STICKY 0x000Cu
+#define ALS_LATENCY 0x0010u
+#define ALS_FRAME 0x0014u
+#define ALS_SYNC1 0x0018u
+#define ALS_SYNC2 0x001Cu
+#define ALS_DET 0x0020u
+#define ALS_LOOP 0x0024u
+#define ALS_PREEQ 0x0028u
+#define ALS_LMS 0x002Cu
+#define ALS_LOCK 0x0030u
+#define ALS_SATCNT1 0x0040u
+#define ALS_SATCNT2 0x0044u
+#define ALS_MISSCNT1 0x0048u
+#define ALS_MISSCNT2 0x004Cu
+#define ALS_DROPCNT1 0x0050u
+#define ALS_DROPCNT2 0x0054u
+#define ALS_ENDCNT1 0x0058u
+#define ALS_ENDCNT2 0x005Cu
+
+/* reset values */
+#define ALS_ID_VALUE 0x414C5301u
+#define ALS_STATUS_RESET 0x00000010u
+#define ALS_LATENCY_RESET 590u
+#define ALS_FRAME_RESET 0x12800040u
+#define ALS_SYNC_RESET 0x1ACFFC1Du
+#define ALS_DET_RESET 0x00000408u
+#define ALS_LOOP_RESET 0x00C83A5Bu
+#define ALS_PREEQ_RESET 0x00004000u
+#define ALS_LMS_RESET 10u
+#define ALS_LOCK_RESET 48u
+
+/* CTRL */
+#define ALS_CTRL_LMS_EN (1u << 0)
+#define ALS_CTRL_LMS_KD (1u << 1)
+#define ALS_CTRL_SWAP (1u << 2)
+#define ALS_CTRL_CAP_ARM (1u << 3)
+
+/* STATUS */
+#define ALS_STATUS_T2_LOCK (1u << 0)
+#define ALS_STATUS_READ_ACTIVE (1u << 1)
+#define ALS_STATUS_ACTIVE_BANK (1u << 2)
+#define ALS_STATUS_SWAP_PENDING (1u << 3)
+#define ALS_STATUS_BANK0_SHIFT 4
+#define ALS_STATUS_BANK1_SHIFT 6
+#define ALS_STATUS_CAP_BUSY (1u << 8)
+#define ALS_STATUS_CAP_DONE (1u << 9)
+#define ALS_STATUS_FRAME1_SHIFT 10
+#define ALS_STATUS_FRAME2_SHIFT 12
+#define ALS_BANK_FREE 0u
+#define ALS_BANK_ACTIVE 1u
+#define ALS_BANK_DRAINING 2u
+
+/* STICKY, write one to clear */
+#define ALS_STICKY_SAT1 (1u << 0)
+#define ALS_STICKY_SAT2 (1u << 1)
+#define ALS_STICKY_GAP (1u << 2)
+#define ALS_STICKY_MISS1 (1u << 3)
+#define ALS_STICKY_MISS2 (1u << 4)
+#define ALS_STICKY_TRUNC1 (1u << 5)
+#define ALS_STICKY_TRUNC2 (1u << 6)
+#define ALS_STICKY_LATE1 (1u << 7)
+#define ALS_STICKY_LATE2 (1u << 8)
+#define ALS_STICKY_OVERRUN (1u << 9)
+#define ALS_STICKY_OVFL1 (1u << 10)
+#define ALS_STICKY_OVFL2 (1u << 11)
+#define ALS_STICKY_UNDER1 (1u << 12)
+#define ALS_STICKY_UNDER2 (1u << 13)
+#define ALS_STICKY_LOCKLOSS (1u << 14)
+
+/* field helpers */
+#define ALS_FRAME_VALUE(pre_det, sync_win, sync_tol) \
+  (((pre_det) & 0x3FFu) | (((sync_win) & 0x3FFu) << 16) | (((sync_tol) & 0x7u) << 28))
+#define ALS_DET_VALUE(llr_scale, bm_shift) (((llr_scale) & 0xFFu) | (((bm_shift) & 0xFu) << 8))
+#define ALS_LOOP_VALUE(acq_kp, acq_ki, trk_kp, trk_ki, acq_len)                        \
+  (((acq_kp) & 0xFu) | (((acq_ki) & 0xFu) << 4) | (((trk_kp) & 0xFu) << 8) |         \
+   (((trk_ki) & 0xFu) << 12) | (((acq_len) & 0x3FFu) << 16))
+#define ALS_PREEQ_VALUE(p0, p1, p2) \
+  (((p0) & 0xFFu) | (((p1) & 0xFFu) << 8) | (((p2) & 0xFFu) << 16))
+
+/* coefficient banks */
+#define ALS_BANK0 0x1000u
+#define ALS_BANK1 0x2000u
+#define ALS_BANK(b) ((b) ? ALS_BANK1 : ALS_BANK0)
+#define ALS_FIR_F11 0
+#define ALS_FIR_F21 1
+#define ALS_FIR_F12 2
+#define ALS_FIR_F22 3
+#define ALS_FIR_TAPS 12
+#define ALS_BANK_COEF(b, filter, tap) (ALS_BANK(b) + 4u * (ALS_FIR_TAPS * (filter) + (tap)))
+#define ALS_BANK_TGT_OWN(b) (ALS_BANK(b) + 0x100u)
+#define ALS_BANK_TGT_CROSS(b) (ALS_BANK(b) + 0x104u)
+#define ALS_TGT_WORD(t0, t1, t2, t3) \
+  (((t0) & 0xFFu) | (((t1) & 0xFFu) << 8) | (((t2) & 0xFFu) << 16) | (((t3) & 0xFFu) << 24))
+#define ALS_NN_WEIGHTS 368
+#define ALS_NN_BIASES 34
+#define ALS_BANK_NN_WEIGHT(b, n) (ALS_BANK(b) + 0x400u + 4u * (n))
+#define ALS_BANK_NN_BIAS(b, n) (ALS_BANK(b) + 0xA00u + 4u * (n))
+
+/* capture SRAM */
+#define ALS_CAPTURE 0x8000u
+#define ALS_CAPTURE_STEPS 4096
+#define ALS_CAPTURE_LO(i) (ALS_CAPTURE + 8u * (i))
+#define ALS_CAPTURE_HI(i) (ALS_CAPTURE + 8u * (i) + 4u)
+
+#endif
