@@ -1,0 +1,45 @@
+SHELL := /bin/bash
+BUILD ?= build
+TOP := als_top
+RTL_F := rtl/als.f
+SVA_F := dv/sva/sva.f
+VERILATOR ?= verilator
+VFLAGS := -O2
+export BUILD VERILATOR
+
+.PHONY: all ci lint elab test mutants mutants-ci clean
+
+all: ci
+
+ci: lint test elab mutants-ci
+
+# verilator -Wall and slang on the shipped build
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
+	slang -f $(RTL_F) --top $(TOP) --error-limit=50
+
+# no latch, loop, undriven or multiply driven net
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang -f $(RTL_F) --top $(TOP); \
+	  hierarchy -check -top $(TOP); proc; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  flatten; check -assert -noinit -mapped"
+
+include dv/model/chan.mk
+include dv/model/model.mk
+include dv/tb/det/det.mk
+include dv/tb/itr/itr.mk
+include dv/tb/top/top.mk
+
+test: test-chan test-model test-det test-itr test-top
+
+# deliberate test bugs, see dv/mutants/mutants.tsv
+mutants:
+	dv/scripts/mutants.sh run all
+
+mutants-ci:
+	dv/scripts/mutants.sh run ci
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,129 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. A second
+reading of the plan added five cases (N1 to N5). Each row gives the failing case, its severity, the fix now
+in the architecture manual, and the test or run that covers it. A test named here as planned has not been
+written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - row
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R1
+     - Back-to-back sectors at +5x10^-4. Track 2 drifts 18.7 bits per sector against track 1, so per-sector
+       detection spans merged and the slip surplus of about 19 steps per sector never drained. Latency grew
+       until the step FIFO overflowed.
+     - serious
+     - Every step of a read is detected. The step FIFO absorbs 320 surplus steps and als_out holds each beat
+       to a fixed latency. The read-length limit, the 200-cycle read-gate gap and the late and overrun rules
+       are specified.
+     - planned: back-to-back sectors at +/-5x10^-4 to the read-length limit, and one read past it
+   * - R2
+     - A stream carries at most two LLRs per cycle, but track 2 delivers 2.001 bits per cycle at
+       +5x10^-4, so every track-2 sector ended about 9 cycles late.
+     - serious
+     - Track-2 beats leave at the later of their due time and one cycle after the previous beat. The latency
+       rises at most 10 cycles per sector and recovers in the preamble.
+     - planned: per-beat latency histogram per track at +/-5x10^-4
+   * - R3
+     - Capture at two steps per cycle into one single-port SRAM lost every other step.
+     - serious
+     - Two 2,048 x 39 single-port macros, one per issue lane.
+     - planned: capture of 4,096 steps across a slip, read back over APB
+   * - R4
+     - A bank swap with a new target left the FIR coefficients equalized to the old target, and an APB
+       coefficient write could be overwritten by a delayed LMS update.
+     - serious
+     - Coefficients are banked with the target and weights, the bank bit travels with every sample, LMS
+       writes only its samples' bank, and an APB write to a bank in use gets PSLVERR.
+     - planned: swap between back-to-back sectors, bit-exact; PSLVERR on a write to the active bank
+   * - R5
+     - After a sync miss or a truncated sector nothing consumed the rest of that sector's known bits, so
+       every later sector trained against the wrong bits.
+     - serious
+     - Per-track known-data streams with a first-of-sector flag; the rest of the sector is discarded up to
+       the next flag.
+     - planned: known-data LMS with a missed sync mark, then a good sector
+   * - R6
+     - Pass 1 gave no LLRs for look-ahead steps, so the alignment FIFOs slipped by 32 entries per span and
+       pass 2's last window waited forever.
+     - serious
+     - Every issued step, padding and look-ahead included, leaves each pass exactly once. Reads end with
+       padding steps.
+     - ``reads`` top-level test (several reads in a row); in-order exit assertion in the detector checker
+   * - R7
+     - The forward unit of window w+2 overwrote the forward-metric store and reorder buffer of window w
+       before they were read.
+     - serious
+     - The address direction alternates from window to window, and a read precedes the write to the same
+       address.
+     - ``test-det`` over many consecutive windows with the overwrite assertion
+   * - R8
+     - The step buffers held about 350 records in all with one read port for three readers per engine.
+     - serious
+     - One circular buffer of 352 steps per pass, replicated three times, each copy serving two readers.
+     - ``test-det`` at full arrival and with gaps, with the buffer overwrite assertion
+   * - R9
+     - Acquisition through the interpolator, FIR and decisions had a loop delay of about 16 cycles, leaving
+       about 15 degrees of phase margin at the gains needed for 400-bit lock.
+     - serious
+     - Acquisition takes its error from a 3-tap pre-equalizer on the interpolated reader-2 samples with a
+       loop delay of 10 cycles. Tracking uses y2 with a delay of 16 cycles and lower gains.
+     - planned: lock time and RMS phase error over seeds at +/-5x10^-4
+   * - R10
+     - At zero offset with the phase parked on the wrap boundary, jitter crossed it back and forth and added
+       hundreds of slip steps per sector.
+     - serious
+     - Slips are declared only outside [-1/8, 9/8), and the bin is clamped in the guard band.
+     - slip spacing assertion in the timing-loop checker; planned: a sector parked on the boundary
+   * - R11
+     - The sink stalls across two sector ends, and the tlast beat could not survive a full buffer.
+     - minor
+     - A dropped tlast beat is kept in a one-deep register and later sector ends are counted.
+     - ``overflow`` top-level test
+   * - R12
+     - Known data at one bit per cycle per track cannot feed two bits per cycle.
+     - minor
+     - Two bits per beat and a 64-bit FIFO per track filled ahead.
+     - planned: known-data LMS over a full sector at +5x10^-4
+   * - N1
+     - The track-1 sample needs the track-2 bit after its partner (at tau = 0.9 its largest cross term is
+       0.9 c0 b[j+1]), which a step adding a[k] and b[j] does not hold. The model and the RTL shared the
+       fault, so they agreed while joint detection lost its gain.
+     - serious
+     - The step that adds a[k] and b[j] uses y1[k-1] with y2[j], so every cross term of both samples lies in
+       the state or the step. Slip steps snap the phase to the bin edge that keeps this exact.
+     - ``zero_noise`` and ``zero_noise_offset`` top-level tests (hard decisions equal the written bits)
+   * - N2
+     - A swap requested between reads waited for the end of a track-1 data field, which a sync miss could
+       delay forever, and a swap at track 1's sector end split a track-2 sector when the tracks were skewed.
+     - serious
+     - A swap applies at once while the read gate is low, and otherwise only where both tracks are outside
+       their data fields.
+     - swap between reads in every top-level test's set-up; planned: swap between skewed back-to-back
+       sectors
+   * - N3
+     - LMS and the track-2 loop could drift against each other, moving the equalizer delay and so the
+       phase bin away from the true relative phase.
+     - serious
+     - Taps 5 and 6 of F11 and F22 are never adapted, which pins the equalizer delay.
+     - frozen-tap assertion in the equalizer checker; planned: long LMS run with phase tracking
+   * - N4
+     - After an overflow, the held tlast beat of sector A could leave after sector B's beats, so the sink
+       saw two sectors merged.
+     - serious
+     - The held beat is written into the first free slot before any later beat, and later beats are dropped
+       until the next sector's first beat.
+     - ``overflow`` top-level test with the sink resuming while the next sector arrives
+   * - N5
+     - One known-data underrun shifted every later known bit of the sector by one.
+     - serious
+     - After an underrun the rest of the sector's known bits are invalid and the stream is discarded up to
+       the next first-of-sector flag.
+     - planned: underrun in mid-sector with known-data LMS

@@ -1,0 +1,5 @@
+dv/sva/als_eq_sva.sv
+dv/sva/als_itr_sva.sv
+dv/sva/als_frm_sva.sv
+dv/sva/als_det_sva.sv
+dv/sva/als_out_sva.sv

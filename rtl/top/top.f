@@ -1,0 +1,1 @@
+rtl/top/als_top.v
