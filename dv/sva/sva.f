@@ -1,3 +1,4 @@
+dv/sva/als_csr_sva.sv
 dv/sva/als_eq_sva.sv
 dv/sva/als_itr_sva.sv
 dv/sva/als_frm_sva.sv
