@@ -139,7 +139,7 @@ branch metrics and ``beta`` after it.
 
 After the last real step of a read, als_frm adds padding steps until the read holds ``64 W + 32`` steps,
 where ``W`` is the number of windows holding real steps. Every step, padding included, leaves the pass
-exactly once and in order.
+exactly once and in order. The last 32 steps, which only serve as look-ahead, leave with zero LLRs.
 
 Window schedule
 ~~~~~~~~~~~~~~~
@@ -212,10 +212,11 @@ expected values. Every coefficient of the step's bank is then updated:
 
 .. code-block:: text
 
-   acc[f][i] = sat18(acc[f][i] - ((e * x) >>> MU))
+   acc[f][i] = sat18(acc[f][i] - ((e * x + r) >>> MU))
 
 with ``e = e1`` and ``x = x1[k-1-i]`` or ``x2[k-1-i]`` for F11 and F21, and ``e = e2`` with
-``x = r1'[j-i]`` or ``r2'[j-i]`` for F12 and F22. Taps 5 and 6 of F11 and of F22 are never adapted. They
+``x = r1'[j-i]`` or ``r2'[j-i]`` for F12 and F22, and ``r = 2^(MU-1)`` (zero for ``MU = 0``). The
+rounding term keeps the taps from drifting upward. Taps 5 and 6 of F11 and of F22 are never adapted. They
 fix the equalizer delay, so that LMS and the timing loops cannot drift against each other. The update
 takes effect for intake cycle ``c + 16`` and later.
 
@@ -224,10 +225,12 @@ Track-1 timing error
 
 .. code-block:: text
 
-   te[c] = sat10(sum over k in cycle c of (y1[k-1] A^[k] - y1[k] A^[k-1]))
+   S[k]  = g0 A^[k] + g1 A^[k-1]
+   te[c] = sat10((sum over k in cycle c of (y1[k-1] S[k] - y1[k] S[k-1]) + 16) >>> 5)
 
-where ``A^`` are the early decisions of track 1, with ``A^[-1] = -1`` and ``y1[-1] = 0`` at the start of a
-read. A positive word means the samples are late. ``te_valid_o`` is high for exactly the cycles of a read,
+where ``A^`` are the early decisions of track 1, with ``A^[-1] = A^[-2] = -1`` and ``y1[-1] = 0`` at the
+start of a read. The decisions are shaped by the track's own target because with bare signs the detector
+has a mean of ``-g1`` per sample. A positive word means the samples are late. ``te_valid_o`` is high for exactly the cycles of a read,
 at a fixed delay.
 
 Timing loop (als_itr)
@@ -258,12 +261,14 @@ therefore emits one, two or three track-2 samples, in time order. A sample at ``
    h1 = ((h2 + d1) mu) >>> 6
    r' = sat8(2 x[m] + ((171 h1 + 256) >>> 9))
 
-so ``r'`` carries one fraction bit. The timing error of cycle ``c`` is the sum over its emitted samples of
-``z[j-1] D[j] - z[j] D[j-1]``, saturated to 11 bits. During acquisition, the first ``ACQ_LEN`` cycles of
-a read, ``z[j] = sat8((p0 r2'[j] + p1 r2'[j-1] + p2 r2'[j-2] + 64) >>> 7)`` with the pre-equalizer taps
-of the loop register, and ``D[j] = +1`` when ``z[j] >= 0``. In tracking ``z = y2`` and ``D`` are the early
-decisions of track 2. Each source keeps its own history of ``z`` and ``D`` over the whole read, starting
-from zero and -1.
+so ``r'`` carries one fraction bit. The timing error of cycle ``c`` is formed from the sum ``M`` over its emitted samples of
+``z[j-1] D[j] - z[j] D[j-1]``. During acquisition, the first ``ACQ_LEN`` cycles of a read,
+``z[j] = sat8((p0 r2'[j] + p1 r2'[j-1] + p2 r2'[j-2] + 64) >>> 7)`` with the pre-equalizer taps of the
+loop register, ``D[j] = +1`` when ``z[j] >= 0`` and otherwise -1, and the error is ``sat11(M)``. In
+tracking ``z = y2``, ``D[j] = f0 B^[j] + f1 B^[j-1]`` from the early decisions of track 2, and the error is
+``sat11((M + 16) >>> 5)``. The shaped decisions remove the bias of ``-f1`` per sample that bare signs
+give. The acquisition error keeps sign decisions, because the preamble is a 2T pattern. Each source keeps
+its own history of ``z`` and decisions over the whole read, starting from zero samples and decisions of -1.
 
 The error of cycle ``c`` is applied in cycle ``c + 10`` if ``c`` was an acquisition cycle and in cycle
 ``c + 16`` otherwise, with the gain set of its mode:
@@ -300,7 +305,7 @@ starting from -1 at each read. Each track runs its own framing state machine on 
    * - data
      - 36,864 data bits passed (to preamble)
 
-Mark bit 31 is the first bit written. The preamble count restarts at zero on entry to preamble and on every
+Mark bit 31 is the first bit written. A match on the last bit of the window is a match. The preamble count restarts at zero on entry to preamble and on every
 bit that breaks the pattern, and the bit that completes it moves the track to sync. The mark is compared
 from the next bit on, and the window counts the bits compared. The end of a read sends every track to idle.
 A track in data at that point has a truncated sector, whose last received bit is its last bit; a track in
@@ -313,14 +318,15 @@ of 320 surplus steps. Each step is held at least for the sync search latency, so
 known bits are final when it is issued. The time stamp of a step is the intake cycle of its track-1 lane,
 modulo 4096. Padding steps follow the last real step of the read, which carries the end-of-read flag. They
 carry that step's bank bit and stamp, zero samples, bin 0 and no flags. The first step of a read carries
-the start-of-read flag.
+the start-of-read flag. A slip step carries bin 0 and a zero sample for the track it does not advance.
 
 Known data enters per track as two bits per beat, earlier bit in bit 0, with a first-of-sector flag on the
 beat holding data bit 0. A 64-bit FIFO per track is filled ahead. At a sector's data bit 0 the FIFO head
 must be a first beat, and known bits are then consumed one per data bit. A sync miss, a truncated sector, a
 head that is not a first beat, or an empty FIFO when a bit is needed (underrun) ends the sector's known
-bits: the rest of the sector is marked invalid, and beats are discarded until a first beat reaches the
-head. An underrun sets the sticky underrun bit.
+bits: the rest of the sector is marked invalid, and beats are discarded up to the next first beat. Where the
+sector's own first beat was never consumed (a sync miss), it is discarded as well. An underrun while
+known-data LMS is enabled sets the sticky underrun bit.
 
 The first alignment FIFO (512 x 16 bits) holds the two samples of every issued step until pass 1 has
 delivered that step's LLRs. The second (64 x 16) holds them again until the noise predictor delivers its

@@ -254,8 +254,9 @@ write one to set.
      - 
      - capture SRAM, step ``i`` at 0x8000 + 8i (bits 31:0) and 0x8004 + 8i (bits 38:32)
 
-LOOP resets to 0x00C83A5B (ACQ_KP 11, ACQ_KI 5, TRK_KP 10, TRK_KI 3, ACQ_LEN 200) and PREEQ to
-0x00004000 (P0 0, P1 64, P2 0). The gain sets and their margins are given in the architecture manual.
+LOOP resets to 0x004B295D (ACQ_KP 13, ACQ_KI 5, TRK_KP 9, TRK_KI 2, ACQ_LEN 75) and PREEQ to
+0x00004000 (P0 0, P1 64, P2 0). The configuration registers must not change during a read or while its
+steps drain. Address bits 1:0 are ignored. Perceptron weights and biases read back sign-extended.
 
 Bank layout
 ~~~~~~~~~~~

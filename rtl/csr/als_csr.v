@@ -87,7 +87,7 @@ module als_csr (
   localparam [31:0] FRAME_RESET = 32'h1280_0040;
   localparam [31:0] SYNC_RESET = 32'h1ACF_FC1D;
   localparam [31:0] DET_RESET = 32'h0000_0408;
-  localparam [31:0] LOOP_RESET = 32'h00C8_3A5B;
+  localparam [31:0] LOOP_RESET = 32'h004B_295D;
   localparam [31:0] PREEQ_RESET = 32'h0000_4000;
   localparam integer NN_NUM = ALS_NN_W_NUM + ALS_NN_B_NUM;
   localparam integer STICKY_W = 15;
@@ -172,22 +172,23 @@ module als_csr (
     end
   end
 
-  // address decode
-  wire in_bank0_s0 = paddr_i[15:12] == 4'h1;
-  wire in_bank1_s0 = paddr_i[15:12] == 4'h2;
+  // address decode, word aligned
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] byte_offset = paddr_i[1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] addr_s0 = {paddr_i[15:2], 2'b00};
+  wire in_bank0_s0 = addr_s0[15:12] == 4'h1;
+  wire in_bank1_s0 = addr_s0[15:12] == 4'h2;
   wire in_bank_s0 = in_bank0_s0 || in_bank1_s0;
   wire addr_bank_s0 = in_bank1_s0;
-  wire [11:0] bank_off_s0 = paddr_i[11:0];
-  wire        coef_hit_s0 = in_bank_s0 && (bank_off_s0[11:8] == 4'h0) && (bank_off_s0[7:2] < 6'd48) &&
-                            (bank_off_s0[1:0] == 2'b00);
+  wire [11:0] bank_off_s0 = addr_s0[11:0];
+  wire coef_hit_s0 = in_bank_s0 && (bank_off_s0[11:8] == 4'h0) && (bank_off_s0[7:2] < 6'd48);
   wire own_hit_s0 = in_bank_s0 && (bank_off_s0 == 12'h100);
   wire cross_hit_s0 = in_bank_s0 && (bank_off_s0 == 12'h104);
   wire [9:0] wgt_idx_s0 = bank_off_s0[11:2] - 10'h100;
   wire [9:0] bias_idx_s0 = bank_off_s0[11:2] - 10'h280;
-  wire        wgt_hit_s0 = in_bank_s0 && (bank_off_s0 >= 12'h400) && (wgt_idx_s0 < ALS_NN_W_NUM[9:0]) &&
-                           (bank_off_s0[1:0] == 2'b00);
-  wire        bias_hit_s0 = in_bank_s0 && (bank_off_s0 >= 12'hA00) && (bias_idx_s0 < ALS_NN_B_NUM[9:0]) &&
-                            (bank_off_s0[1:0] == 2'b00);
+  wire wgt_hit_s0 = in_bank_s0 && (bank_off_s0 >= 12'h400) && (wgt_idx_s0 < ALS_NN_W_NUM[9:0]);
+  wire bias_hit_s0 = in_bank_s0 && (bank_off_s0 >= 12'hA00) && (bias_idx_s0 < ALS_NN_B_NUM[9:0]);
   wire [9:0] nn_index_s0 = wgt_hit_s0 ? wgt_idx_s0 : (bias_idx_s0 + ALS_NN_W_NUM[9:0]);
   wire [9:0] nn_addr_s0 = addr_bank_s0 ? (nn_index_s0 + NN_NUM[9:0]) : nn_index_s0;
   wire bank_hit_s0 = coef_hit_s0 || own_hit_s0 || cross_hit_s0 || wgt_hit_s0 || bias_hit_s0;
@@ -205,7 +206,7 @@ module als_csr (
   always @(*) begin
     reg_hit_s0   = 1'b1;
     reg_rdata_s0 = 32'd0;
-    case (paddr_i)
+    case (addr_s0)
       A_ID: reg_rdata_s0 = ID_VALUE;
       A_CTRL: reg_rdata_s0 = {28'd0, 1'b0, swap_pend_q, lms_kd_q, lms_en_q};
       A_STATUS:
@@ -305,7 +306,7 @@ module als_csr (
       lms_mu_q   <= 4'd10;
       lock_thr_q <= 8'd48;
     end else if (wr_reg) begin
-      case (paddr_i)
+      case (addr_s0)
         A_CTRL: begin
           lms_en_q <= pwdata_i[0];
           lms_kd_q <= pwdata_i[1];
@@ -359,7 +360,7 @@ module als_csr (
   endgenerate
 
   // bank swap
-  wire swap_wr = wr_done_s0 && (paddr_i == A_CTRL) && pwdata_i[2];
+  wire swap_wr = wr_done_s0 && (addr_s0 == A_CTRL) && pwdata_i[2];
   wire other_wr = wr_done_s0 && bank_hit_s0 && (addr_bank_s0 != bank_act_q);
   wire gap_both = (frm_fs1_i == ALS_FS_IDLE || frm_fs1_i == ALS_FS_PRE) &&
                   (frm_fs2_i == ALS_FS_IDLE || frm_fs2_i == ALS_FS_PRE);
@@ -420,7 +421,7 @@ module als_csr (
     |eq_sat2_i,
     |eq_sat1_i
   };
-  wire [STICKY_W-1:0] sticky_clr = (wr_done_s0 && (paddr_i == A_STICKY)) ? pwdata_i[STICKY_W-1:0] :
+  wire [STICKY_W-1:0] sticky_clr = (wr_done_s0 && (addr_s0 == A_STICKY)) ? pwdata_i[STICKY_W-1:0] :
                                    {STICKY_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -432,14 +433,14 @@ module als_csr (
   end
 
   // counters
-  wire clr_sat1 = wr_done_s0 && (paddr_i == A_SATCNT1);
-  wire clr_sat2 = wr_done_s0 && (paddr_i == A_SATCNT2);
-  wire clr_miss1 = wr_done_s0 && (paddr_i == A_MISSCNT1);
-  wire clr_miss2 = wr_done_s0 && (paddr_i == A_MISSCNT2);
-  wire clr_drop1 = wr_done_s0 && (paddr_i == A_DROPCNT1);
-  wire clr_drop2 = wr_done_s0 && (paddr_i == A_DROPCNT2);
-  wire clr_end1 = wr_done_s0 && (paddr_i == A_ENDCNT1);
-  wire clr_end2 = wr_done_s0 && (paddr_i == A_ENDCNT2);
+  wire clr_sat1 = wr_done_s0 && (addr_s0 == A_SATCNT1);
+  wire clr_sat2 = wr_done_s0 && (addr_s0 == A_SATCNT2);
+  wire clr_miss1 = wr_done_s0 && (addr_s0 == A_MISSCNT1);
+  wire clr_miss2 = wr_done_s0 && (addr_s0 == A_MISSCNT2);
+  wire clr_drop1 = wr_done_s0 && (addr_s0 == A_DROPCNT1);
+  wire clr_drop2 = wr_done_s0 && (addr_s0 == A_DROPCNT2);
+  wire clr_end1 = wr_done_s0 && (addr_s0 == A_ENDCNT1);
+  wire clr_end2 = wr_done_s0 && (addr_s0 == A_ENDCNT2);
 
   als_csr_counter u_sat_cnt1 (
       .clk  (clk),

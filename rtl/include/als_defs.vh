@@ -1,7 +1,4 @@
-`ifndef ALS_DEFS_VH
-`define ALS_DEFS_VH
-
-// every module includes the whole set and uses a part of it
+// included inside every module, so there is no include guard; each module uses a part of the set
 /* verilator lint_off UNUSEDPARAM */
 
 // samples
@@ -124,5 +121,3 @@ localparam integer ALS_CAP_STEPS = 4096;
 localparam integer ALS_CAP_W = 39;
 
 /* verilator lint_on UNUSEDPARAM */
-
-`endif
