@@ -345,15 +345,20 @@ Each LLR is scaled and saturated to six bits, and never zero:
 Steps are split into per-track bit streams: a normal step carries one bit of each track, a slip step one
 bit of its advancing track, and padding none. Only data bits are kept. Bits are packed two per beat from
 data bit 0 of each sector, and a sector's last bit (or its last received bit) ends its beat with tlast.
-Each beat is due at the stamp of its last bit plus ``LATENCY``. A track-1 beat leaves at its due time, a
-track-2 beat at the later of its due time and one cycle after the previous track-2 beat, both while the
-sink is ready. A beat that reaches the output buffer at or after its due time leaves at once and sets the
-sticky late bit.
+Each beat is due at the stamp of its last bit plus ``LATENCY``. A beat leaves at the later of its due
+time and one cycle after the previous beat of its track, while the sink is ready. For track 1 this is its
+due time, except for the second of two beats of a truncated sector that fall due together. The output
+path takes 7 cycles from the pass to the port. A beat whose later bit leaves the pass fewer than 7 cycles
+before its due time is late: it leaves 7 cycles after that bit, or one cycle after the previous beat if
+that is later, and sets the sticky late bit. A beat that has fallen due stays due however long the sink
+stalls.
 
-Each track has a 256-beat buffer. When it is full, an arriving beat is dropped and counted, and the sticky
-overflow bit is set. A dropped beat with tlast is kept in a one-deep register instead. While it is held,
-every later beat of the stream is dropped, and later sector ends are counted. The held beat is written
-into the buffer as soon as a slot is free, before any later beat, and beats are again accepted from the
+Each track has a 256-beat buffer besides the beat on the port and the one behind it. A beat is dropped
+when 256 beats wait at the start of its cycle, even if one leaves in that cycle. A dropped beat is
+counted and sets the sticky overflow bit. A beat with tlast that finds the buffer full is kept in a
+one-deep register instead and is not counted. While it is held, every later beat of the stream is dropped,
+and later sector ends are counted. The held beat is written into the buffer as soon as a slot is free,
+before any later beat, and a beat arriving in that cycle is dropped. Beats are accepted again from the
 next sector's first beat. The sink therefore sees the stalled sector end with its tlast beat and never sees
 two sectors merged.
 
@@ -425,16 +430,17 @@ Latency budget
      - 28
    * - pass 2
      - 186
-   * - scaling and stream register
-     - 3
+   * - scaling, packing and the output buffer
+     - 7
    * - pipeline
-     - about 422
+     - about 426
    * - programmed latency (default)
      - 590, within the limit of 600
 
 The rest of the latency is held in als_out. At +5x10^-4 the step stream runs at 2.001 steps per cycle
-against the two a pass takes, so the step FIFO fills by about one step per 1,000 cycles. The 168 cycles
-between the pipeline and the programmed latency cover 320 surplus steps, which is the read-length limit.
+against the two a pass takes, so the step FIFO fills by about one step per 1,000 cycles. The 164 cycles
+between the pipeline and the programmed latency cover the 160 cycles of 320 surplus steps, which is the
+read-length limit.
 The read gate must then stay low for at least 200 cycles, so the backlog drains.
 
 Errors, limits and reset

@@ -1,0 +1,235 @@
+module als_out_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [11:0] now,
+    input logic [ 1:0] bit_vld,
+    input logic [ 1:0] bit_first,
+    input logic        half_vld,
+    input logic        half0_vld,
+    input logic        spill_vld,
+    input logic        beat0_vld,
+    input logic        beat1_vld,
+    input logic        beat_vld,
+    input logic        beat_first,
+    input logic        beat_last,
+    input logic [11:0] beat_due,
+    input logic        to_hold,
+    input logic        hold_vld,
+    input logic        full,
+    input logic        drop,
+    input logic        enddrop,
+    input logic        wr_en,
+    input logic [13:0] wr_beat,
+    input logic [11:0] wr_due,
+    input logic        tvalid,
+    input logic        tready,
+    input logic [15:0] tdata,
+    input logic [ 1:0] tkeep,
+    input logic        tlast
+);
+
+  localparam logic [5:0] LLR_NONE = 6'h00;
+  localparam logic [5:0] LLR_FLOOR = 6'h20;
+
+  typedef struct {
+    logic [13:0] beat;
+    logic first;
+    longint due;
+    longint earliest;
+  } entry_t;
+
+  entry_t queue[$];
+  longint cycle;
+  longint last_leave;
+  logic shown_q;
+  logic last_was_tlast;
+  logic held_first;
+  longint held_due;
+  logic resync;
+
+  logic present;
+  logic [18:0] port_word;
+  logic pending;
+  longint head_due;
+  longint head_expect;
+
+  // port reference
+  // A beat is expected on the port at the latest of its due time, five
+  // cycles after it was written and one cycle after the previous beat left.
+  always_comb begin
+    port_word = {tdata, tkeep, tlast};
+    present = tvalid && !shown_q;
+    pending = queue.size() != 0;
+    head_due = pending ? queue[0].due : 64'sd0;
+    head_expect = head_due;
+    if (pending && queue[0].earliest > head_expect) head_expect = queue[0].earliest;
+    if (pending && last_leave + 1 > head_expect) head_expect = last_leave + 1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue.delete();
+      cycle <= 0;
+      last_leave <= -64'sd1000;
+      shown_q <= 1'b0;
+      last_was_tlast <= 1'b1;
+      held_first <= 1'b0;
+      held_due <= 0;
+      resync <= 1'b0;
+    end else begin
+      cycle   <= cycle + 1;
+      shown_q <= tvalid && !tready;
+      if (wr_en && hold_vld) resync <= 1'b1;
+      else if (beat_vld && !hold_vld && beat_first) resync <= 1'b0;
+
+      if (to_hold) begin
+        held_first <= beat_first;
+        held_due   <= cycle + longint'($signed(beat_due - now));
+      end
+
+      if (present) begin
+        a_beat_expected :
+        assert (pending)
+        else $error("beat on the port that was never written");
+        if (pending) begin
+          a_beat_data :
+          assert (tdata == {2'b00, queue[0].beat[11:6], 2'b00, queue[0].beat[5:0]} &&
+                  tkeep == {queue[0].beat[12], 1'b1} && tlast == queue[0].beat[13])
+          else $error("beat content differs from the written beat");
+        end
+      end
+
+      if (tvalid && tready && pending) begin
+        a_sector_framing :
+        assert (!queue[0].first || last_was_tlast)
+        else $error("sector start delivered without the previous sector end");
+        last_was_tlast <= tlast;
+        last_leave <= cycle;
+        void'(queue.pop_front());
+      end
+
+      if (wr_en) begin
+        queue.push_back('{beat: wr_beat, first: hold_vld ? held_first : beat_first,
+                        due: hold_vld ? held_due : cycle + longint'($signed(wr_due - now)),
+                        earliest: cycle + 5});
+      end
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // axi4-stream
+  a_reset_idle :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !tvalid);
+
+  a_stable :
+  assert property (tvalid && !tready |=> tvalid && $stable(port_word));
+
+  a_zero_pad :
+  assert property (tvalid |-> tkeep[0] && tdata[15:14] == 2'b00 && tdata[7:6] == 2'b00);
+
+  // llr range, never zero
+  a_llr_early :
+  assert property (tvalid |-> tdata[5:0] != LLR_NONE && tdata[5:0] != LLR_FLOOR);
+
+  a_llr_late :
+  assert property (tvalid && tkeep[1] |-> tdata[13:8] != LLR_NONE && tdata[13:8] != LLR_FLOOR);
+
+  a_short_beat :
+  assert property (tvalid && !tkeep[1] |-> tlast && tdata[13:8] == LLR_NONE);
+
+  // due time
+  a_not_early :
+  assert property (tvalid && pending |-> cycle >= head_due);
+
+  a_on_time :
+  assert property (present && pending |-> cycle == head_expect);
+
+  a_not_stuck :
+  assert property (!tvalid && pending |-> cycle < head_expect);
+
+  // buffer and overflow rule
+  a_no_write_full :
+  assert property (wr_en |-> !full);
+
+  a_held_drops :
+  assert property (beat_vld && hold_vld |-> drop);
+
+  // after a held sector end, writing resumes at a sector start
+  a_resync :
+  assert property (wr_en && !hold_vld && resync |-> beat_first);
+
+  a_enddrop_is_drop :
+  assert property (enddrop |-> drop && beat_last);
+
+  // framing from the steps
+  a_no_lost_half :
+  assert property (!(half_vld && bit_vld[0] && bit_first[0]) &&
+                   !(half0_vld && bit_vld[1] && bit_first[1]));
+
+  a_no_lost_spill :
+  assert property (!(spill_vld && beat0_vld && beat1_vld));
+
+endmodule
+
+bind als_out als_out_sva u_als_out_sva1 (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .now       (now_q),
+    .bit_vld   (u_pack1.bit_vld_i),
+    .bit_first (u_pack1.first_i),
+    .half_vld  (u_pack1.half_vld_q),
+    .half0_vld (u_pack1.half0_vld),
+    .spill_vld (u_pack1.spill_vld_q),
+    .beat0_vld (u_pack1.beat0_vld),
+    .beat1_vld (u_pack1.beat1_vld),
+    .beat_vld  (u_stream1.beat_vld_i),
+    .beat_first(u_stream1.beat_first_i),
+    .beat_last (u_stream1.beat_i[13]),
+    .beat_due  (u_stream1.beat_due_i),
+    .to_hold   (u_stream1.to_hold),
+    .hold_vld  (u_stream1.hold_vld_q),
+    .full      (u_stream1.full),
+    .drop      (u_stream1.drop),
+    .enddrop   (u_stream1.enddrop),
+    .wr_en     (u_stream1.wr_en),
+    .wr_beat   (u_stream1.wr_beat),
+    .wr_due    (u_stream1.wr_due),
+    .tvalid    (t1_tvalid_o),
+    .tready    (t1_tready_i),
+    .tdata     (t1_tdata_o),
+    .tkeep     (t1_tkeep_o),
+    .tlast     (t1_tlast_o)
+);
+
+bind als_out als_out_sva u_als_out_sva2 (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .now       (now_q),
+    .bit_vld   (u_pack2.bit_vld_i),
+    .bit_first (u_pack2.first_i),
+    .half_vld  (u_pack2.half_vld_q),
+    .half0_vld (u_pack2.half0_vld),
+    .spill_vld (u_pack2.spill_vld_q),
+    .beat0_vld (u_pack2.beat0_vld),
+    .beat1_vld (u_pack2.beat1_vld),
+    .beat_vld  (u_stream2.beat_vld_i),
+    .beat_first(u_stream2.beat_first_i),
+    .beat_last (u_stream2.beat_i[13]),
+    .beat_due  (u_stream2.beat_due_i),
+    .to_hold   (u_stream2.to_hold),
+    .hold_vld  (u_stream2.hold_vld_q),
+    .full      (u_stream2.full),
+    .drop      (u_stream2.drop),
+    .enddrop   (u_stream2.enddrop),
+    .wr_en     (u_stream2.wr_en),
+    .wr_beat   (u_stream2.wr_beat),
+    .wr_due    (u_stream2.wr_due),
+    .tvalid    (t2_tvalid_o),
+    .tready    (t2_tready_i),
+    .tdata     (t2_tdata_o),
+    .tkeep     (t2_tkeep_o),
+    .tlast     (t2_tlast_o)
+);
