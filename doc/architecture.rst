@@ -267,7 +267,10 @@ so ``r'`` carries one fraction bit. The timing error of cycle ``c`` is formed fr
 loop register, ``D[j] = +1`` when ``z[j] >= 0`` and otherwise -1, and the error is ``sat11(M)``. In
 tracking ``z = y2``, ``D[j] = f0 B^[j] + f1 B^[j-1]`` from the early decisions of track 2, and the error is
 ``sat11((M + 16) >>> 5)``. The shaped decisions remove the bias of ``-f1`` per sample that bare signs
-give. The acquisition error keeps sign decisions, because the preamble is a 2T pattern. Each source keeps
+give. The acquisition error keeps sign decisions, because the preamble is a 2T pattern. Shaped decisions
+(``S`` and ``D``) are formed once, with the target of the bank their sample carries. The tracking gain is
+proportional to ``f0^2 + f1^2``. The default gains assume about 1,700, and other targets need TRK_KP and
+TRK_KI scaled to match. Each source keeps
 its own history of ``z`` and decisions over the whole read, starting from zero samples and decisions of -1.
 
 The error of cycle ``c`` is applied in cycle ``c + 10`` if ``c`` was an acquisition cycle and in cycle
@@ -325,7 +328,8 @@ beat holding data bit 0. A 64-bit FIFO per track is filled ahead. At a sector's 
 must be a first beat, and known bits are then consumed one per data bit. A sync miss, a truncated sector, a
 head that is not a first beat, or an empty FIFO when a bit is needed (underrun) ends the sector's known
 bits: the rest of the sector is marked invalid, and beats are discarded up to the next first beat. Where the
-sector's own first beat was never consumed (a sync miss), it is discarded as well. An underrun while
+sector's own first beat was never consumed (a sync miss, or an empty or non-first head at data bit 0), it
+is discarded as well. An underrun while
 known-data LMS is enabled sets the sticky underrun bit.
 
 The first alignment FIFO (512 x 16 bits) holds the two samples of every issued step until pass 1 has
@@ -370,7 +374,8 @@ bank is active, draining or free. After reset bank 0 is active and bank 1 is fre
 free bank. The bank bit is attached to every sample at the intake and travels with it and with its step.
 
 A swap written in cycle ``q`` is pending from cycle ``q + 1``. It waits while the other bank is still
-draining, and in a cycle in which an APB write to the other bank completes. Otherwise it is applied at the
+draining, and in a cycle in which an APB write addressed to the other bank completes, whatever its
+response. Otherwise it is applied at the
 first cycle ``p`` at which the read gate is low, or at which both tracks' framing, as updated by the decisions of
 intake cycles up to ``p - 16``, is in idle or preamble. Samples of intake cycle ``p + 1`` and later carry
 the new bank bit. A swap therefore happens at once between reads and otherwise in a gap between the data

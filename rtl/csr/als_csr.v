@@ -361,7 +361,7 @@ module als_csr (
 
   // bank swap
   wire swap_wr = wr_done_s0 && (addr_s0 == A_CTRL) && pwdata_i[2];
-  wire other_wr = wr_done_s0 && bank_hit_s0 && (addr_bank_s0 != bank_act_q);
+  wire other_wr = done_s0 && pwrite_i && in_bank_s0 && (addr_bank_s0 != bank_act_q);
   wire gap_both = (frm_fs1_i == ALS_FS_IDLE || frm_fs1_i == ALS_FS_PRE) &&
                   (frm_fs2_i == ALS_FS_IDLE || frm_fs2_i == ALS_FS_PRE);
   wire swap_now = swap_pend_q && !drain_q && !other_wr && (!read_gate_i || gap_both);

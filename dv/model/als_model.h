@@ -1,0 +1,82 @@
+#ifndef ALS_MODEL_H
+#define ALS_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* handles are chandles in systemverilog, pointers are output ints */
+
+/* the RTL has no capture SRAM yet, so by default its window answers PSLVERR and CAP_ARM is ignored;
+   build with ALS_MODEL_CAPTURE=1 for the capture model */
+#ifndef ALS_MODEL_CAPTURE
+#define ALS_MODEL_CAPTURE 0
+#endif
+
+/* block model */
+void *als_mdl_create(void);
+void als_mdl_free(void *m);
+void als_mdl_reset(void *m);
+void als_mdl_cycle(void *m, int adc_valid, int r1_0, int r1_1, int r2_0, int r2_1, int read_gate);
+void als_mdl_apb_write(void *m, int addr, unsigned data);
+unsigned als_mdl_apb_read(void *m, int addr, int *slverr);
+void als_mdl_kd_beat(void *m, int track, int data, int first);
+void als_mdl_flush(void *m);
+int als_mdl_te_pop(void *m, int *te);
+int als_mdl_beat_pop(void *m, int track, int *tdata, int *tkeep, int *tlast, int *due);
+int als_mdl_step_pop(void *m, int *rec_lo, int *rec_hi, int *llr1, int *llr2);
+int als_mdl_tau_pop(void *m, int *tau);
+
+/* additions to the block model */
+
+/* te word with its intake cycle, beat with the cycle it leaves when the sink is always ready */
+int als_mdl_te_pop_at(void *m, int *te, int *cycle);
+int als_mdl_beat_pop_at(void *m, int track, int *tdata, int *tkeep, int *tlast, int *due, int *depart);
+/* read bits the model predicts exactly; apb_read sets slverr to -1 where the outcome is not predicted */
+unsigned als_mdl_apb_mask(void *m, int addr);
+int als_mdl_apb_write_err(void *m, int addr);
+int als_mdl_cycle_count(void *m);
+int als_mdl_spread_max(void *m);
+int als_mdl_sticky(void *m);
+int als_mdl_frame_state(void *m, int track);
+/* -1 while a swap waits on a drain whose end the model cannot time; samples of those cycles carry
+   a bank bit the model does not predict */
+int als_mdl_active_bank(void *m);
+int als_mdl_capture_built(void);
+
+/* detector pass alone
+   the 32 look-ahead steps after the last window leave with zero LLRs */
+void als_mdl_det_run(const int *rec_lo, const int *rec_hi, int n, int bm_shift, unsigned tgt_own,
+                     unsigned tgt_cross, int *llr1, int *llr2);
+void als_mdl_det_run2(const int *rec_lo, const int *rec_hi, int n, int bm_shift, unsigned tgt0_own,
+                      unsigned tgt0_cross, unsigned tgt1_own, unsigned tgt1_cross, int *llr1, int *llr2);
+void *als_mdl_det_create(void);
+void als_mdl_det_free(void *d);
+void als_mdl_det_push(void *d, int rec_lo, int rec_hi);
+void als_mdl_det_finish(void *d, int bm_shift, unsigned tgt0_own, unsigned tgt0_cross, unsigned tgt1_own,
+                        unsigned tgt1_cross);
+int als_mdl_det_get(void *d, int index, int *llr1, int *llr2);
+int als_mdl_det_spread(void *d);
+int als_mdl_det_bm(int rec_lo, int rec_hi, int bm_shift, unsigned tgt_own, unsigned tgt_cross, int state,
+                   int bit_a, int bit_b);
+
+/* timing loop alone
+   the interpolator looks one cycle ahead, so each call returns the outputs of the previous
+   intake cycle; kind and bin are packed as on itr_kind_o and itr_bin_o, r1 and r2 hold n samples */
+void *als_mdl_itr_create(void);
+void als_mdl_itr_free(void *h);
+void als_mdl_itr_config(void *h, int acq_kp, int acq_ki, int trk_kp, int trk_ki, int acq_len, unsigned preeq,
+                        int lock_thr);
+void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, int ted_trk, int ted_trk_vld,
+                       int *kind, int *bin, int *n, int *r1, int *r2, int *lock);
+int als_mdl_itr_tau(void *h);
+int als_mdl_itr_ted_acq(void *h);
+
+/* arithmetic kernels */
+int als_mdl_farrow(int xm1, int x0, int xp1, int xp2, int mu);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

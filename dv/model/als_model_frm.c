@@ -1,0 +1,371 @@
+#include <string.h>
+
+#include "als_model.h"
+#include "als_model_int.h"
+
+#define FLAG_DATA 1
+#define FLAG_FIRST 2
+#define FLAG_LAST 4
+
+static int popcount32(uint32_t x)
+{
+    int n = 0;
+    while (x) {
+        x &= x - 1;
+        n++;
+    }
+    return n;
+}
+
+/* known-data discard: drop beats up to the next first beat, and before that as many first beats as
+   sectors missed their sync mark */
+static void kd_settle(als_track_t *tr)
+{
+    while (tr->discard && tr->kd.count) {
+        als_kd_bit_t *head = (als_kd_bit_t *)als_queue_at(&tr->kd, 0);
+        if (head->first) {
+            if (!tr->drop_first) {
+                tr->discard = 0;
+                break;
+            }
+            tr->drop_first--;
+        }
+        als_queue_pop(&tr->kd, NULL);
+    }
+}
+
+static void kd_end(als_track_t *tr)
+{
+    tr->kd_active = 0;
+    tr->discard = 1;
+    kd_settle(tr);
+}
+
+static void kd_underrun(als_model_t *m, int t, int64_t c)
+{
+    if ((m->csr.ctrl & 3u) == 3u)
+        als_csr_event(&m->csr, STK_UNDER1 + t, c);
+    kd_end(&m->track[t]);
+}
+
+void als_frm_kd_beat(als_model_t *m, int track, int data, int first)
+{
+    als_track_t *tr = &m->track[track];
+    als_kd_bit_t b;
+
+    b.bit = (unsigned char)(data & 1);
+    b.first = (unsigned char)(first != 0);
+    als_queue_push(&tr->kd, &b);
+    b.bit = (unsigned char)((data >> 1) & 1);
+    b.first = 0;
+    als_queue_push(&tr->kd, &b);
+    kd_settle(tr);
+}
+
+static void known_bit(als_model_t *m, int t, int flags, int64_t c, int *kb, int *kv)
+{
+    als_track_t *tr = &m->track[t];
+    als_kd_bit_t b;
+
+    *kb = 0;
+    *kv = 0;
+    if (!(flags & FLAG_DATA))
+        return;
+    kd_settle(tr);
+    if (flags & FLAG_FIRST) {
+        tr->kd_active = 0;
+        if (tr->kd.count == 0) {
+            kd_underrun(m, t, c);
+        } else if (!((als_kd_bit_t *)als_queue_at(&tr->kd, 0))->first) {
+            kd_end(tr);
+        } else {
+            als_queue_pop(&tr->kd, &b);
+            *kb = b.bit;
+            *kv = 1;
+            tr->kd_active = 1;
+        }
+    } else if (tr->kd_active) {
+        if (tr->kd.count == 0) {
+            kd_underrun(m, t, c);
+        } else {
+            als_queue_pop(&tr->kd, &b);
+            *kb = b.bit;
+            *kv = 1;
+        }
+    }
+    if (flags & FLAG_LAST)
+        tr->kd_active = 0;
+}
+
+/* framing state machine, one decision at a time */
+static int framing(als_model_t *m, int t, int bit, int64_t c)
+{
+    als_track_t *tr = &m->track[t];
+    uint32_t frame = m->csr.frame;
+    int pre_det = (int)(frame & 0x3FF);
+    int sync_win = (int)((frame >> 16) & 0x3FF);
+    int sync_tol = (int)((frame >> 28) & 7);
+    int flags = 0;
+
+    tr->shift = (tr->shift << 1) | (uint32_t)bit;
+    switch (tr->state) {
+    case ALS_FS_PRE:
+        tr->pre_count = bit != tr->d2 ? tr->pre_count + 1 : 0;
+        if (tr->pre_count >= pre_det) {
+            tr->state = ALS_FS_SYNC;
+            tr->win_count = 0;
+        }
+        break;
+    case ALS_FS_SYNC:
+        tr->win_count++;
+        if (popcount32(tr->shift ^ m->csr.sync[t]) <= sync_tol) {
+            tr->state = ALS_FS_DATA;
+            tr->data_count = 0;
+            if (t == 1 && !m->lock_of[(c + 14) & 63])
+                als_csr_event(&m->csr, STK_LOCKLOSS, c);
+        } else if (tr->win_count >= sync_win) {
+            als_csr_event(&m->csr, STK_MISS1 + t, c);
+            als_csr_count(&m->csr, CNT_MISS1 + t, c, 1);
+            tr->state = ALS_FS_PRE;
+            tr->pre_count = 0;
+            tr->kd_active = 0;
+            tr->discard = 1;
+            tr->drop_first++;
+            kd_settle(tr);
+        }
+        break;
+    case ALS_FS_DATA:
+        flags = FLAG_DATA | (tr->data_count == 0 ? FLAG_FIRST : 0);
+        tr->data_count++;
+        if (tr->data_count == ALS_SECTOR_BITS) {
+            flags |= FLAG_LAST;
+            tr->state = ALS_FS_PRE;
+            tr->pre_count = 0;
+        }
+        break;
+    default:
+        break;
+    }
+    tr->d2 = tr->d1;
+    tr->d1 = bit;
+    return flags;
+}
+
+static void history_push(als_track_t *tr, int bit, int kb, int kv)
+{
+    tr->hist_bit[2] = tr->hist_bit[1];
+    tr->hist_bit[1] = tr->hist_bit[0];
+    tr->hist_bit[0] = bit;
+    tr->hist_kb[2] = tr->hist_kb[1];
+    tr->hist_kb[1] = tr->hist_kb[0];
+    tr->hist_kb[0] = kb;
+    tr->hist_kv[2] = tr->hist_kv[1];
+    tr->hist_kv[1] = tr->hist_kv[0];
+    tr->hist_kv[0] = kv;
+}
+
+static void track_start(als_track_t *tr)
+{
+    tr->state = ALS_FS_PRE;
+    tr->pre_count = 0;
+    tr->shift = 0;
+    tr->win_count = 0;
+    tr->data_count = 0;
+    tr->d1 = 0;
+    tr->d2 = 0;
+    tr->kd_active = 0;
+    memset(tr->hist_bit, 0, sizeof(tr->hist_bit));
+    memset(tr->hist_kb, 0, sizeof(tr->hist_kb));
+    memset(tr->hist_kv, 0, sizeof(tr->hist_kv));
+}
+
+void als_frm_reset(als_model_t *m)
+{
+    int t;
+
+    for (t = 0; t < 2; t++) {
+        als_queue_clear(&m->track[t].kd);
+        m->track[t].discard = 0;
+        m->track[t].drop_first = 0;
+        track_start(&m->track[t]);
+        m->track[t].state = ALS_FS_IDLE;
+    }
+}
+
+static void step_set(als_step_t *s, int type, int bin, const als_front_t *f, int64_t c, int y1, int y2)
+{
+    uint64_t rec = (uint64_t)type | ((uint64_t)bin << 2) | ((uint64_t)f->bank << SR_BANK) |
+                   ((uint64_t)(c & 4095) << SR_STAMP) | ((uint64_t)(y1 & 255) << 31) | ((uint64_t)(y2 & 255) << 39);
+    s->lo = (uint32_t)rec;
+    s->hi = (uint32_t)(rec >> 32);
+    s->cycle = c;
+}
+
+static void step_flags(als_step_t *s, int track, int flags, int kb, int kv)
+{
+    int base = track ? SR_DAT2 : SR_DAT1;
+    int kbit = track ? SR_KB2 : SR_KB1;
+
+    if (flags & FLAG_DATA)
+        s->lo |= 1u << base;
+    if (flags & FLAG_FIRST)
+        s->lo |= 1u << (base + 1);
+    if (flags & FLAG_LAST)
+        s->lo |= 1u << (base + 2);
+    if (kv)
+        s->lo |= (uint32_t)kb << kbit | 1u << (kbit + 1);
+}
+
+static void det_push(als_model_t *m, als_step_t *s)
+{
+    int bank = (s->lo >> SR_BANK) & 1;
+
+    s->own = m->csr.own[bank];
+    s->cross = m->csr.cross[bank];
+    als_csr_capture(&m->csr, s);
+    als_det_push(&m->det, s);
+}
+
+/* back stage of intake cycle c: framing, known bits, steps, lms */
+void als_frm_back(als_model_t *m, int64_t c)
+{
+    const als_front_t *f = &m->front[c & 63];
+    als_step_t steps[4];
+    int last_step[2] = {-1, -1};
+    int last_data[2] = {0, 0};
+    int ns = 0;
+    int si = 0;
+    int lane;
+    int t;
+    int i;
+
+    if (c < 0)
+        return;
+    if (!f->read) {
+        m->fs_of[c & 63][0] = ALS_FS_IDLE;
+        m->fs_of[c & 63][1] = ALS_FS_IDLE;
+        return;
+    }
+    if (f->first) {
+        track_start(&m->track[0]);
+        track_start(&m->track[1]);
+        m->back_y1_prev = 0;
+        m->read_steps = 0;
+    }
+    m->det.bm_shift = (int)((m->csr.det >> 8) & 15);
+
+    for (lane = 0; lane < 2; lane++) {
+        int kind = f->kind[lane];
+        int flags1 = 0;
+        int flags2 = 0;
+        int kb;
+        int kv;
+        int a;
+        int b;
+
+        /* track-2 slip step first */
+        if (kind == 1) {
+            b = f->dec2[si] > 0;
+            flags2 = framing(m, 1, b, c);
+            known_bit(m, 1, flags2, c, &kb, &kv);
+            history_push(&m->track[1], b, kb, kv);
+            memset(&steps[ns], 0, sizeof(als_step_t));
+            step_set(&steps[ns], ALS_ST_SLIP2, 0, f, c, 0, f->y2[si]);
+            step_flags(&steps[ns], 1, flags2, kb, kv);
+            last_step[1] = ns;
+            last_data[1] = flags2 & FLAG_DATA;
+            ns++;
+            si++;
+        }
+
+        a = f->dec1[lane] > 0;
+        flags1 = framing(m, 0, a, c);
+        known_bit(m, 0, flags1, c, &kb, &kv);
+        history_push(&m->track[0], a, kb, kv);
+        memset(&steps[ns], 0, sizeof(als_step_t));
+        if (kind == 2) {
+            step_set(&steps[ns], ALS_ST_SLIP1, 0, f, c, m->back_y1_prev, 0);
+            step_flags(&steps[ns], 0, flags1, kb, kv);
+        } else {
+            int kb2;
+            int kv2;
+            b = f->dec2[si] > 0;
+            flags2 = framing(m, 1, b, c);
+            known_bit(m, 1, flags2, c, &kb2, &kv2);
+            history_push(&m->track[1], b, kb2, kv2);
+            step_set(&steps[ns], ALS_ST_NORMAL, f->bin[lane], f, c, m->back_y1_prev, f->y2[si]);
+            step_flags(&steps[ns], 0, flags1, kb, kv);
+            step_flags(&steps[ns], 1, flags2, kb2, kv2);
+            last_step[1] = ns;
+            last_data[1] = flags2 & FLAG_DATA;
+
+            /* lms on the lane-1 step of every fourth cycle */
+            if (lane == 1 && ((c - f->c0) & 3) == 0 && (m->csr.ctrl & 1) && (flags1 & FLAG_DATA) &&
+                (flags2 & FLAG_DATA)) {
+                const als_track_t *t1 = &m->track[0];
+                const als_track_t *t2 = &m->track[1];
+                int abits[3];
+                int bbits[3];
+                int ok = 1;
+                for (i = 0; i < 3; i++) {
+                    if (m->csr.ctrl & 2) {
+                        abits[i] = t1->hist_kb[i];
+                        bbits[i] = t2->hist_kb[i];
+                        if (!t1->hist_kv[i] || !t2->hist_kv[i])
+                            ok = 0;
+                    } else {
+                        abits[i] = t1->hist_bit[i];
+                        bbits[i] = t2->hist_bit[i];
+                    }
+                }
+                if (ok)
+                    als_eq_lms(m, f, c, si, f->bin[lane], abits, bbits);
+            }
+            si++;
+        }
+        last_step[0] = ns;
+        last_data[0] = flags1 & FLAG_DATA;
+        ns++;
+        m->back_y1_prev = f->y1[lane];
+    }
+
+    if (m->read_steps == 0)
+        steps[0].lo |= 1u << SR_SOR;
+
+    /* end of read: truncation, end flag, padding */
+    if (f->last) {
+        for (t = 0; t < 2; t++) {
+            als_track_t *tr = &m->track[t];
+            if (tr->state == ALS_FS_DATA) {
+                als_csr_event(&m->csr, STK_TRUNC1 + t, c);
+                if (last_step[t] >= 0 && last_data[t])
+                    steps[last_step[t]].lo |= 1u << (t ? SR_LAST2 : SR_LAST1);
+                kd_end(tr);
+            }
+            tr->state = ALS_FS_IDLE;
+        }
+        steps[ns - 1].lo |= 1u << SR_EOR;
+    }
+    for (i = 0; i < ns; i++)
+        det_push(m, &steps[i]);
+    m->read_steps += ns;
+    m->last_real = steps[ns - 1];
+
+    if (f->last) {
+        long windows = (m->read_steps + ALS_WIN - 1) / ALS_WIN;
+        long total = windows * ALS_WIN + ALS_WARM;
+        als_step_t pad;
+        memset(&pad, 0, sizeof(pad));
+        pad.lo = ALS_ST_PAD | (m->last_real.lo & (1u << SR_BANK)) | (m->last_real.lo & (4095u << SR_STAMP));
+        pad.cycle = m->last_real.cycle;
+        for (i = 0; i < total - m->read_steps; i++)
+            det_push(m, &pad);
+        als_det_close(&m->det);
+    } else {
+        als_det_process(&m->det);
+    }
+
+    m->fs_of[c & 63][0] = m->track[0].state;
+    m->fs_of[c & 63][1] = m->track[1].state;
+    als_out_drain(m);
+}

@@ -1,0 +1,283 @@
+#include <stdlib.h>
+#include <string.h>
+
+#include "als_model.h"
+#include "als_model_int.h"
+
+#define TAU_ONE ((int64_t)1 << 24)
+#define TAU_SLIP2 (TAU_ONE + (TAU_ONE >> 3))
+#define TAU_SLIP1 (-(TAU_ONE >> 3))
+
+int als_farrow(int xm1, int x0, int xp1, int xp2, int mu)
+{
+    int64_t d3 = -xm1 + 3 * x0 - 3 * xp1 + xp2;
+    int64_t d2 = 3 * xm1 - 6 * x0 + 3 * xp1;
+    int64_t d1 = -2 * xm1 - 3 * x0 + 6 * xp1 - xp2;
+    int64_t h3 = als_asr(d3 * mu, 6);
+    int64_t h2 = als_asr((h3 + d2) * mu, 6);
+    int64_t h1 = als_asr((h2 + d1) * mu, 6);
+
+    return (int)als_sat(2 * x0 + als_asr(171 * h1 + 256, 9), 8);
+}
+
+int als_mdl_farrow(int xm1, int x0, int xp1, int xp2, int mu) { return als_farrow(xm1, x0, xp1, xp2, mu & 63); }
+
+/* loop */
+void als_loop_start(als_loop_t *l, int64_t c)
+{
+    memset(l, 0, sizeof(*l));
+    l->tau = TAU_ONE >> 1;
+    l->c0 = c;
+    l->in_read = 1;
+}
+
+void als_loop_post(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c_apply, int err, int acq)
+{
+    int slot = (int)(c_apply & 31);
+
+    (void)cfg;
+    if (acq) {
+        l->err_acq[slot] = err;
+        l->err_acq_vld[slot] = 1;
+    } else {
+        l->err_trk[slot] = err;
+        l->err_trk_vld[slot] = 1;
+    }
+}
+
+void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loop_slots_t *slots)
+{
+    int slot = (int)(c & 31);
+    int64_t ea = l->err_acq_vld[slot] ? l->err_acq[slot] : 0;
+    int64_t et = l->err_trk_vld[slot] ? l->err_trk[slot] : 0;
+    int trk_vld = l->err_trk_vld[slot];
+    int64_t p;
+    int64_t w;
+    int lane;
+
+    l->err_acq_vld[slot] = 0;
+    l->err_trk_vld[slot] = 0;
+
+    /* gains */
+    p = ea * ((int64_t)1 << cfg->acq_kp) + et * ((int64_t)1 << cfg->trk_kp);
+    w = l->integ + p;
+    l->integ = als_sat(l->integ + ea * ((int64_t)1 << cfg->acq_ki) + et * ((int64_t)1 << cfg->trk_ki), 20);
+
+    /* lock */
+    if (trk_vld) {
+        if (et <= cfg->lock_thr && et >= -cfg->lock_thr) {
+            if (l->lock_run < 32)
+                l->lock_run++;
+            if (l->lock_run >= 32)
+                l->lock = 1;
+        } else {
+            l->lock_run = 0;
+            l->lock = 0;
+        }
+    }
+
+    /* track-1 bits of the cycle, lane 0 first */
+    memset(slots, 0, sizeof(*slots));
+    for (lane = 0; lane < 2; lane++) {
+        int64_t k = 2 * (c - l->c0) + lane;
+        int64_t bin;
+
+        if (l->tau >= TAU_SLIP2) {
+            slots->pos[slots->n++] = k * TAU_ONE - l->tau;
+            l->tau = l->tau - TAU_ONE + w;
+            slots->kind[lane] = 1;
+        }
+        slots->tau_bit[lane] = l->tau;
+        if (l->tau < TAU_SLIP1) {
+            slots->kind[lane] = 2;
+            slots->bin[lane] = 0;
+            l->tau += TAU_ONE;
+        } else {
+            slots->pos[slots->n++] = k * TAU_ONE - l->tau;
+            bin = als_asr(l->tau, 20);
+            slots->bin[lane] = (int)(bin < 0 ? 0 : (bin > 15 ? 15 : bin));
+            l->tau += w;
+        }
+    }
+}
+
+/* interpolator */
+void als_itr_reset(als_itr_t *it)
+{
+    als_loop_cfg_t cfg = it->cfg;
+
+    memset(it, 0, sizeof(*it));
+    it->cfg = cfg;
+}
+
+int als_itr_x(const als_itr_t *it, int reader, int64_t c0, int64_t index)
+{
+    if (index < 0)
+        return 0;
+    return it->x[reader][(2 * c0 + index) & (ALS_XHIST - 1)];
+}
+
+int als_itr_r(const als_itr_t *it, int reader, int64_t j0, int64_t j)
+{
+    if (j < j0)
+        return 0;
+    return it->r[reader][j & (ALS_RHIST - 1)];
+}
+
+void als_itr_intake(als_itr_t *it, int64_t c, int rd, const int *x1, const int *x2)
+{
+    int lane;
+
+    if (rd && !it->in_read) {
+        it->in_read = 1;
+        it->c0 = c;
+        it->j0 = it->jnext;
+        als_loop_start(&it->loop, c);
+    } else if (!rd && it->in_read) {
+        it->in_read = 0;
+        it->loop.in_read = 0;
+    }
+    for (lane = 0; lane < 2; lane++) {
+        it->x[0][(2 * c + lane) & (ALS_XHIST - 1)] = rd ? x1[lane] : 0;
+        it->x[1][(2 * c + lane) & (ALS_XHIST - 1)] = rd ? x2[lane] : 0;
+    }
+    it->slot_read[c & 63] = rd;
+    it->slot_c0[c & 63] = it->c0;
+    if (rd)
+        als_loop_cycle(&it->loop, &it->cfg, c, &it->slots[c & 63]);
+}
+
+/* samples of cycle c, once the samples of cycle c + 1 are in */
+void als_itr_finish(als_itr_t *it, int64_t c, als_itr_out_t *out)
+{
+    const als_loop_slots_t *sl = &it->slots[c & 63];
+    int64_t c0 = it->slot_c0[c & 63];
+    int64_t ted = 0;
+    int i;
+    int reader;
+
+    memset(out, 0, sizeof(*out));
+    if (c < 0 || !it->slot_read[c & 63])
+        return;
+    out->n = sl->n;
+    for (i = 0; i < 2; i++) {
+        out->kind[i] = sl->kind[i];
+        out->bin[i] = sl->bin[i];
+    }
+    for (i = 0; i < sl->n; i++) {
+        int64_t p = sl->pos[i];
+        int64_t m = als_asr(p, 24);
+        int mu = (int)((p & (TAU_ONE - 1)) >> 18);
+        int64_t j = it->jnext++;
+        int z;
+        int d;
+        int zp;
+        int dp;
+
+        for (reader = 0; reader < 2; reader++) {
+            int v = als_farrow(als_itr_x(it, reader, c0, m - 1), als_itr_x(it, reader, c0, m),
+                               als_itr_x(it, reader, c0, m + 1), als_itr_x(it, reader, c0, m + 2), mu);
+            it->r[reader][j & (ALS_RHIST - 1)] = v;
+        }
+        out->j[i] = j;
+        out->r1[i] = it->r[0][j & (ALS_RHIST - 1)];
+        out->r2[i] = it->r[1][j & (ALS_RHIST - 1)];
+
+        /* acquisition error on the pre-equalized reader 2 */
+        z = (int)als_sat(als_asr((int64_t)it->cfg.preeq[0] * als_itr_r(it, 1, it->j0, j) +
+                                     (int64_t)it->cfg.preeq[1] * als_itr_r(it, 1, it->j0, j - 1) +
+                                     (int64_t)it->cfg.preeq[2] * als_itr_r(it, 1, it->j0, j - 2) + 64,
+                                 7),
+                         8);
+        d = z >= 0 ? 1 : -1;
+        it->z_acq[j & (ALS_RHIST - 1)] = z;
+        it->d_acq[j & (ALS_RHIST - 1)] = d;
+        zp = j - 1 < it->j0 ? 0 : it->z_acq[(j - 1) & (ALS_RHIST - 1)];
+        dp = j - 1 < it->j0 ? -1 : it->d_acq[(j - 1) & (ALS_RHIST - 1)];
+        ted += (int64_t)zp * d - (int64_t)z * dp;
+    }
+    out->ted_acq = (int)als_sat(ted, 11);
+    out->acq = c - c0 < it->cfg.acq_len;
+    if (out->acq && it->in_read && it->c0 == c0)
+        als_loop_post(&it->loop, &it->cfg, c + ALS_LOOP_DLY_ACQ, out->ted_acq, 1);
+}
+
+/* unit entry points */
+typedef struct {
+    als_itr_t it;
+    int64_t cycle;
+    int ted_acq;
+} itr_unit_t;
+
+static void loop_cfg_default(als_loop_cfg_t *cfg)
+{
+    cfg->acq_kp = 13;
+    cfg->acq_ki = 5;
+    cfg->trk_kp = 9;
+    cfg->trk_ki = 2;
+    cfg->acq_len = 75;
+    cfg->preeq[0] = 0;
+    cfg->preeq[1] = 64;
+    cfg->preeq[2] = 0;
+    cfg->lock_thr = 48;
+}
+
+void *als_mdl_itr_create(void)
+{
+    itr_unit_t *u = (itr_unit_t *)calloc(1, sizeof(itr_unit_t));
+    loop_cfg_default(&u->it.cfg);
+    return u;
+}
+
+void als_mdl_itr_free(void *h) { free(h); }
+
+void als_mdl_itr_config(void *h, int acq_kp, int acq_ki, int trk_kp, int trk_ki, int acq_len, unsigned preeq,
+                        int lock_thr)
+{
+    itr_unit_t *u = (itr_unit_t *)h;
+
+    u->it.cfg.acq_kp = acq_kp & 15;
+    u->it.cfg.acq_ki = acq_ki & 15;
+    u->it.cfg.trk_kp = trk_kp & 15;
+    u->it.cfg.trk_ki = trk_ki & 15;
+    u->it.cfg.acq_len = acq_len & 1023;
+    u->it.cfg.preeq[0] = als_sext(preeq, 8);
+    u->it.cfg.preeq[1] = als_sext(preeq >> 8, 8);
+    u->it.cfg.preeq[2] = als_sext(preeq >> 16, 8);
+    u->it.cfg.lock_thr = lock_thr & 255;
+}
+
+void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, int ted_trk, int ted_trk_vld,
+                       int *kind, int *bin, int *n, int *r1, int *r2, int *lock)
+{
+    itr_unit_t *u = (itr_unit_t *)h;
+    int64_t c = u->cycle++;
+    int x1[2];
+    int x2[2];
+    als_itr_out_t o;
+    int i;
+
+    x1[0] = als_sext((uint32_t)x1_0, 7);
+    x1[1] = als_sext((uint32_t)x1_1, 7);
+    x2[0] = als_sext((uint32_t)x2_0, 7);
+    x2[1] = als_sext((uint32_t)x2_1, 7);
+    als_itr_intake(&u->it, c, rd != 0, x1, x2);
+    als_itr_finish(&u->it, c - 1, &o);
+    if (o.n)
+        u->ted_acq = o.ted_acq;
+    if (ted_trk_vld && rd && u->it.in_read && c - u->it.c0 >= u->it.cfg.acq_len)
+        als_loop_post(&u->it.loop, &u->it.cfg, c + ALS_LOOP_DLY_TRK, als_sext((uint32_t)ted_trk, 11), 0);
+
+    *kind = o.kind[0] | (o.kind[1] << 2);
+    *bin = o.bin[0] | (o.bin[1] << 4);
+    *n = o.n;
+    for (i = 0; i < 3; i++) {
+        r1[i] = i < o.n ? o.r1[i] : 0;
+        r2[i] = i < o.n ? o.r2[i] : 0;
+    }
+    *lock = u->it.loop.lock;
+}
+
+int als_mdl_itr_tau(void *h) { return (int)((itr_unit_t *)h)->it.loop.tau; }
+
+int als_mdl_itr_ted_acq(void *h) { return ((itr_unit_t *)h)->ted_acq; }

@@ -1,0 +1,354 @@
+#include "als_twin.h"
+
+#include <float.h>
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define TAU_UNIT (1.0 / 16777216.0)
+#define INTEGRATOR_LIMIT (524288.0 * TAU_UNIT)
+#define ACQ_DELAY 10
+#define TRK_DELAY 16
+#define STATES 16
+
+void als_twin_default(struct als_twin_config *cfg) {
+  memset(cfg, 0, sizeof(*cfg));
+  cfg->acq_kp = 13;
+  cfg->acq_ki = 5;
+  cfg->trk_kp = 9;
+  cfg->trk_ki = 2;
+  cfg->acq_len = 75;
+  cfg->ted_target = 1;
+  cfg->preeq[1] = 64;
+  cfg->bm_shift = 4;
+}
+
+static double signed_field(unsigned word, int lsb, int bits) {
+  int v = (int)((word >> lsb) & ((1u << bits) - 1u));
+  if (v >= 1 << (bits - 1)) v -= 1 << bits;
+  return v;
+}
+
+int als_twin_load_bank(struct als_twin_config *cfg, const char *path) {
+  FILE *f = fopen(path, "r");
+  char line[256];
+  int seen = 0;
+  if (!f) return -1;
+  while (fgets(line, sizeof line, f)) {
+    unsigned offset, value;
+    if (line[0] == '#' || sscanf(line, "%x %x", &offset, &value) != 2) continue;
+    if (offset < 4 * 4 * ALS_TWIN_TAPS && offset % 4 == 0) {
+      cfg->coef[offset / 4 / ALS_TWIN_TAPS][offset / 4 % ALS_TWIN_TAPS] = signed_field(value, 0, 10);
+      seen++;
+    } else if (offset == 0x100) {
+      cfg->g0 = signed_field(value, 0, 8);
+      cfg->g1 = signed_field(value, 8, 8);
+      cfg->f0 = signed_field(value, 16, 8);
+      cfg->f1 = signed_field(value, 24, 8);
+      seen++;
+    } else if (offset == 0x104) {
+      cfg->c0 = signed_field(value, 0, 8);
+      cfg->c1 = signed_field(value, 8, 8);
+      cfg->d0 = signed_field(value, 16, 8);
+      cfg->d1 = signed_field(value, 24, 8);
+      seen++;
+    }
+  }
+  fclose(f);
+  return seen == 4 * ALS_TWIN_TAPS + 2 ? 0 : -1;
+}
+
+static double at(const double *x, long n, long i) { return i >= 0 && i < n ? x[i] : 0.0; }
+
+/* cubic Lagrange at p, times two so the value carries one fraction bit as r' does */
+static double interpolate(const double *x, long n, double p) {
+  long m = (long)floor(p);
+  double mu = p - (double)m;
+  double xm1 = at(x, n, m - 1), x0 = at(x, n, m), x1 = at(x, n, m + 1), x2 = at(x, n, m + 2);
+  double l = -mu * (mu - 1) * (mu - 2) / 6 * xm1 + (mu + 1) * (mu - 1) * (mu - 2) / 2 * x0 -
+             (mu + 1) * mu * (mu - 2) / 2 * x1 + (mu + 1) * mu * (mu - 1) / 6 * x2;
+  return 2.0 * l;
+}
+
+static double sign_of(double v) { return v >= 0.0 ? 1.0 : -1.0; }
+
+struct vector {
+  double *data;
+  long count, capacity;
+};
+
+static void push(struct vector *g, double v) {
+  if (g->count == g->capacity) {
+    g->capacity = g->capacity ? 2 * g->capacity : 4096;
+    g->data = realloc(g->data, (size_t)g->capacity * sizeof(double));
+  }
+  g->data[g->count++] = v;
+}
+
+struct emission {
+  int type;
+  long k;
+  long j;
+  double tau;
+};
+
+struct front {
+  const struct als_twin_config *cfg;
+  const double *x1, *x2;
+  long n;
+  struct vector r1, r2, y2;
+  struct emission *list;
+  long count;
+  double acq_r[3], acq_z, acq_d;
+  double trk_z, trk_d, trk_bit;
+  double acq_error, trk_error;
+};
+
+static void emit(struct front *fe, int type, long k, double tau) {
+  const struct als_twin_config *cfg = fe->cfg;
+  double p = (double)k - tau;
+  double y = 0.0, z, d, bit;
+  long i;
+
+  push(&fe->r1, interpolate(fe->x1, fe->n, p));
+  push(&fe->r2, interpolate(fe->x2, fe->n, p));
+  for (i = 0; i < ALS_TWIN_TAPS && i < fe->r1.count; i++) {
+    long idx = fe->r1.count - 1 - i;
+    y += cfg->coef[2][i] * fe->r1.data[idx] + cfg->coef[3][i] * fe->r2.data[idx];
+  }
+  y /= 256.0;
+  push(&fe->y2, y);
+  fe->list[fe->count].type = type;
+  fe->list[fe->count].k = k;
+  fe->list[fe->count].j = fe->r1.count - 1;
+  fe->list[fe->count].tau = tau;
+  fe->count++;
+
+  /* acquisition detector on the pre-equalized reader-2 samples */
+  fe->acq_r[2] = fe->acq_r[1];
+  fe->acq_r[1] = fe->acq_r[0];
+  fe->acq_r[0] = fe->r2.data[fe->r2.count - 1];
+  z = (cfg->preeq[0] * fe->acq_r[0] + cfg->preeq[1] * fe->acq_r[1] + cfg->preeq[2] * fe->acq_r[2]) / 128.0;
+  d = sign_of(z);
+  fe->acq_error += fe->acq_z * d - z * fe->acq_d;
+  fe->acq_z = z;
+  fe->acq_d = d;
+
+  /* tracking detector on y2 and the early decisions; the weighted form is not in the manual and
+     removes the bias of f1 per sample that plain decisions give on a two-tap target */
+  bit = sign_of(y - cfg->f1 * fe->trk_bit);
+  d = cfg->ted_target ? (cfg->f0 * bit + cfg->f1 * fe->trk_bit) / 32.0 : bit;
+  fe->trk_error += fe->trk_z * d - y * fe->trk_d;
+  fe->trk_z = y;
+  fe->trk_d = d;
+  fe->trk_bit = bit;
+}
+
+/* timing loop, interpolation and equalization over one read */
+static void front_end(const struct als_twin_config *cfg, const double *x1, const double *x2, long n,
+                      struct als_twin_read *rd, struct front *fe) {
+  long cycles = (n + 1) / 2;
+  double *error = calloc((size_t)cycles + 1, sizeof(double));
+  double tau = 0.5, integrator = 0.0;
+  long c, k, i;
+
+  memset(fe, 0, sizeof(*fe));
+  fe->cfg = cfg;
+  fe->x1 = x1;
+  fe->x2 = x2;
+  fe->n = n;
+  fe->list = malloc((size_t)(2 * n + 8) * sizeof(*fe->list));
+  fe->acq_d = -1.0;
+  fe->trk_d = cfg->ted_target ? -(cfg->f0 + cfg->f1) / 32.0 : -1.0;
+  fe->trk_bit = -1.0;
+
+  rd->samples = n;
+  rd->tau = malloc((size_t)n * sizeof(double));
+  rd->y1 = malloc((size_t)n * sizeof(double));
+  for (k = 0; k < n; k++) {
+    double s = 0.0;
+    for (i = 0; i < ALS_TWIN_TAPS; i++) s += cfg->coef[0][i] * at(x1, n, k - i) + cfg->coef[1][i] * at(x2, n, k - i);
+    rd->y1[k] = s / 128.0;
+  }
+
+  for (c = 0; c < cycles; c++) {
+    double ea = 0.0, et = 0.0, word;
+    int lane;
+
+    /* loop filter */
+    if (c >= ACQ_DELAY && c - ACQ_DELAY < cfg->acq_len) ea = error[c - ACQ_DELAY];
+    if (c >= TRK_DELAY && c - TRK_DELAY >= cfg->acq_len) et = error[c - TRK_DELAY];
+    word = integrator + (ldexp(ea, cfg->acq_kp) + ldexp(et, cfg->trk_kp)) * TAU_UNIT;
+    integrator += (ldexp(ea, cfg->acq_ki) + ldexp(et, cfg->trk_ki)) * TAU_UNIT;
+    if (integrator > INTEGRATOR_LIMIT) integrator = INTEGRATOR_LIMIT;
+    if (integrator < -INTEGRATOR_LIMIT) integrator = -INTEGRATOR_LIMIT;
+
+    fe->acq_error = 0.0;
+    fe->trk_error = 0.0;
+    for (lane = 0; lane < 2; lane++) {
+      k = 2 * c + lane;
+      if (k >= n) break;
+      rd->tau[k] = tau;
+      if (tau >= 9.0 / 8.0) {
+        emit(fe, ALS_TWIN_SLIP2, k, tau);
+        tau = tau - 1.0 + word;
+      }
+      if (tau < -1.0 / 8.0) {
+        fe->list[fe->count].type = ALS_TWIN_SLIP1;
+        fe->list[fe->count].k = k;
+        fe->list[fe->count].j = fe->r1.count;
+        fe->list[fe->count].tau = tau;
+        fe->count++;
+        tau += 1.0;
+      } else {
+        emit(fe, ALS_TWIN_NORMAL, k, tau);
+        tau += word;
+      }
+    }
+    error[c] = c < cfg->acq_len ? fe->acq_error : fe->trk_error;
+  }
+
+  rd->t2_count = fe->r1.count;
+  rd->y2 = fe->y2.data;
+  free(fe->r1.data);
+  free(fe->r2.data);
+  rd->error = error;
+  rd->cycles = cycles;
+}
+
+/* expected values of one branch, the cross taps interpolated at the real phase */
+static void expect(const struct als_twin_config *cfg, int type, double tau, int s, int a, int b, double *e1,
+                   double *e2) {
+  double s3 = (s & 8) ? 1 : -1, s2 = (s & 4) ? 1 : -1, s1 = (s & 2) ? 1 : -1, s0 = (s & 1) ? 1 : -1;
+  double A = a ? 1 : -1, B = b ? 1 : -1;
+  double t = tau < 0.0 ? 0.0 : tau > 1.0 ? 1.0 : tau;
+  if (type == ALS_TWIN_NORMAL) {
+    *e1 = cfg->g0 * s3 + cfg->g1 * s2 + t * cfg->c0 * B + ((1 - t) * cfg->c0 + t * cfg->c1) * s1 +
+          (1 - t) * cfg->c1 * s0;
+    *e2 = cfg->f0 * B + cfg->f1 * s1 + (1 - t) * cfg->d0 * A + (t * cfg->d0 + (1 - t) * cfg->d1) * s3 +
+          t * cfg->d1 * s2;
+  } else if (type == ALS_TWIN_SLIP2) {
+    *e1 = 0.0;
+    *e2 = cfg->f0 * B + cfg->f1 * s1 + cfg->d0 * s3 + cfg->d1 * s2;
+  } else {
+    *e1 = cfg->g0 * s3 + cfg->g1 * s2 + cfg->c0 * s1 + cfg->c1 * s0;
+    *e2 = 0.0;
+  }
+}
+
+static int next_state(int type, int s, int a, int b) {
+  if (type == ALS_TWIN_NORMAL) return a << 3 | ((s >> 3) & 1) << 2 | b << 1 | ((s >> 1) & 1);
+  if (type == ALS_TWIN_SLIP2) return (s & 12) | b << 1 | ((s >> 1) & 1);
+  return a << 3 | ((s >> 3) & 1) << 2 | (s & 3);
+}
+
+static double branch_metric(const struct als_twin_config *cfg, const struct als_twin_step *st, int s, int a, int b) {
+  double e1, e2, d1, d2;
+  expect(cfg, st->type, st->tau, s, a, b, &e1, &e2);
+  d1 = st->y1 - e1;
+  d2 = st->y2 - e2;
+  if (st->type == ALS_TWIN_SLIP2) return d2 * d2;
+  if (st->type == ALS_TWIN_SLIP1) return d1 * d1;
+  return d1 * d1 + d2 * d2;
+}
+
+/* branches of a step: new bits (a, b); a slip holds the other track's bit at 0 */
+static int branches(int type, int index, int *a, int *b) {
+  if (type == ALS_TWIN_NORMAL) {
+    *a = index >> 1;
+    *b = index & 1;
+    return index < 4;
+  }
+  if (index >= 2) return 0;
+  *a = type == ALS_TWIN_SLIP1 ? index : 0;
+  *b = type == ALS_TWIN_SLIP2 ? index : 0;
+  return 1;
+}
+
+static void detect(const struct als_twin_config *cfg, struct als_twin_read *rd) {
+  long steps = rd->step_count;
+  double *alpha = malloc((size_t)(steps + 1) * STATES * sizeof(double));
+  double *beta = malloc((size_t)(steps + 1) * STATES * sizeof(double));
+  double scale = ldexp(1.0, -cfg->bm_shift);
+  long n;
+  int s, index, a, b;
+
+  for (s = 0; s < STATES; s++) alpha[s] = 0.0;
+  for (n = 0; n < steps; n++) {
+    const struct als_twin_step *st = &rd->steps[n];
+    double *now = alpha + n * STATES, *next = now + STATES, low = DBL_MAX;
+    for (s = 0; s < STATES; s++) next[s] = DBL_MAX;
+    for (s = 0; s < STATES; s++)
+      for (index = 0; branches(st->type, index, &a, &b); index++) {
+        int to = next_state(st->type, s, a, b);
+        double m = now[s] + branch_metric(cfg, st, s, a, b);
+        if (m < next[to]) next[to] = m;
+      }
+    for (s = 0; s < STATES; s++)
+      if (next[s] < low) low = next[s];
+    for (s = 0; s < STATES; s++) next[s] = next[s] < DBL_MAX ? next[s] - low : DBL_MAX;
+  }
+
+  for (s = 0; s < STATES; s++) beta[steps * STATES + s] = 0.0;
+  for (n = steps - 1; n >= 0; n--) {
+    struct als_twin_step *st = &rd->steps[n];
+    double *after = beta + (n + 1) * STATES, *now = beta + n * STATES, *before = alpha + n * STATES;
+    double low = DBL_MAX, best1[2] = {DBL_MAX, DBL_MAX}, best2[2] = {DBL_MAX, DBL_MAX};
+    for (s = 0; s < STATES; s++) now[s] = DBL_MAX;
+    for (s = 0; s < STATES; s++)
+      for (index = 0; branches(st->type, index, &a, &b); index++) {
+        int to = next_state(st->type, s, a, b);
+        double bm = branch_metric(cfg, st, s, a, b);
+        double sum = before[s] + bm + after[to];
+        if (after[to] + bm < now[s]) now[s] = after[to] + bm;
+        if (sum < best1[a]) best1[a] = sum;
+        if (sum < best2[b]) best2[b] = sum;
+      }
+    for (s = 0; s < STATES; s++)
+      if (now[s] < low) low = now[s];
+    for (s = 0; s < STATES; s++) now[s] = now[s] < DBL_MAX ? now[s] - low : DBL_MAX;
+    st->llr1 = st->type == ALS_TWIN_SLIP2 ? 0.0 : (best1[0] - best1[1]) * scale;
+    st->llr2 = st->type == ALS_TWIN_SLIP1 ? 0.0 : (best2[0] - best2[1]) * scale;
+  }
+  free(alpha);
+  free(beta);
+}
+
+struct als_twin_read *als_twin_run(const struct als_twin_config *cfg, const double *x1, const double *x2, long n) {
+  struct als_twin_read *rd = calloc(1, sizeof(*rd));
+  struct front fe;
+  long i;
+
+  front_end(cfg, x1, x2, n, rd, &fe);
+
+  /* steps pair y1[k-1] with y2[j] */
+  rd->steps = malloc((size_t)(fe.count + 1) * sizeof(*rd->steps));
+  rd->step_count = fe.count;
+  for (i = 0; i < fe.count; i++) {
+    const struct emission *e = &fe.list[i];
+    struct als_twin_step *st = &rd->steps[i];
+    st->type = e->type;
+    st->k = e->k;
+    st->j = e->type == ALS_TWIN_SLIP1 ? -1 : e->j;
+    st->tau = e->tau;
+    st->y1 = e->k + cfg->step_lag >= 1 && e->k + cfg->step_lag <= n ? rd->y1[e->k - 1 + cfg->step_lag] : 0.0;
+    st->y2 = e->type == ALS_TWIN_SLIP1 || e->j + cfg->step_lag >= rd->t2_count ? 0.0 : rd->y2[e->j + cfg->step_lag];
+    if (e->type == ALS_TWIN_SLIP1) rd->slips1++;
+    if (e->type == ALS_TWIN_SLIP2) rd->slips2++;
+  }
+  free(fe.list);
+
+  if (!cfg->loop_only) detect(cfg, rd);
+  return rd;
+}
+
+void als_twin_free(struct als_twin_read *rd) {
+  if (!rd) return;
+  free(rd->tau);
+  free(rd->error);
+  free(rd->y1);
+  free(rd->y2);
+  free(rd->steps);
+  free(rd);
+}

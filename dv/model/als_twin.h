@@ -1,0 +1,58 @@
+#ifndef ALS_TWIN_H
+#define ALS_TWIN_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define ALS_TWIN_TAPS 12
+
+enum { ALS_TWIN_NORMAL = 0, ALS_TWIN_SLIP2 = 1, ALS_TWIN_SLIP1 = 2 };
+
+/* coefficients and targets in the integer units of a bank, gains as register fields;
+   ted_target 1 weights the tracking decisions by the own target of track 2 (divided by 32),
+   step_lag 5 pairs each step with the equalized samples that hold its bits, loop_only skips detection */
+struct als_twin_config {
+  double coef[4][ALS_TWIN_TAPS];
+  double g0, g1, f0, f1, c0, c1, d0, d1;
+  int acq_kp, acq_ki, trk_kp, trk_ki, acq_len;
+  double preeq[3];
+  int bm_shift;
+  int ted_target;
+  int loop_only;
+  int step_lag;
+};
+
+struct als_twin_step {
+  int type;
+  long k;
+  long j;
+  double tau;
+  double y1, y2;
+  double llr1, llr2;
+};
+
+struct als_twin_read {
+  long samples;
+  double *tau;
+  double *error;
+  long cycles;
+  long t2_count;
+  double *y1, *y2;
+  long step_count;
+  struct als_twin_step *steps;
+  long slips1, slips2;
+};
+
+void als_twin_default(struct als_twin_config *cfg);
+int als_twin_load_bank(struct als_twin_config *cfg, const char *path);
+
+/* one read of n samples per reader, starting at sample 0 */
+struct als_twin_read *als_twin_run(const struct als_twin_config *cfg, const double *x1, const double *x2, long n);
+void als_twin_free(struct als_twin_read *read);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

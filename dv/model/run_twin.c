@@ -1,0 +1,288 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "als_chan.h"
+#include "als_twin.h"
+
+#define EQ_DELAY 5
+#define PREAMBLE 512
+#define SYNC_MARK 0x1ACFFC1Du
+#define LOCK_LIMIT 0.1
+#define LOCK_TARGET 400
+#define RMS_TARGET 0.04
+#define SEEDS 20
+#define FRESH_SEEDS 10
+
+struct capture {
+  void *chan;
+  long n;
+  double *x1, *x2;
+};
+
+static double phase_of(int seed) {
+  unsigned long long z = (unsigned long long)seed * 0x9e3779b97f4a7c15ULL + 12345;
+  z = (z ^ (z >> 29)) * 0xbf58476d1ce4e5b9ULL;
+  z ^= z >> 32;
+  return (double)(z % 1000000ULL) / 1e6;
+}
+
+static void capture_read(struct capture *cap, int seed, double offset, double snr_db, long data_bits) {
+  long k;
+  cap->chan = als_chan_create(seed);
+  als_chan_set(cap->chan, "t2_offset", offset);
+  als_chan_set(cap->chan, "t2_phase", phase_of(seed));
+  if (snr_db > 0) als_chan_set(cap->chan, "snr_db", snr_db);
+  als_chan_write_sector(cap->chan, 1, PREAMBLE, SYNC_MARK, (int)data_bits + 64, 1000 + seed);
+  als_chan_write_sector(cap->chan, 2, PREAMBLE, SYNC_MARK, (int)data_bits + 64, 2000 + seed);
+  cap->n = PREAMBLE + 32 + data_bits;
+  cap->x1 = malloc((size_t)cap->n * sizeof(double));
+  cap->x2 = malloc((size_t)cap->n * sizeof(double));
+  for (k = 0; k < cap->n; k++) {
+    cap->x1[k] = als_chan_sample(cap->chan, 1, k);
+    cap->x2[k] = als_chan_sample(cap->chan, 2, k);
+  }
+}
+
+static void release(struct capture *cap) {
+  als_chan_free(cap->chan);
+  free(cap->x1);
+  free(cap->x2);
+}
+
+static double wrap(double v) { return v - floor(v + 0.5); }
+
+struct loop_figures {
+  long lock;
+  double rms, mean;
+};
+
+static struct loop_figures measure(const struct als_twin_config *cfg, struct capture *cap) {
+  struct als_twin_read *rd = als_twin_run(cfg, cap->x1, cap->x2, cap->n);
+  struct loop_figures out = {0, 0, 0};
+  long k, steady = PREAMBLE + 1000, count = 0;
+  for (k = cap->n - 1; k >= 0; k--) {
+    double e = wrap(rd->tau[k] - als_chan_true_tau(cap->chan, k));
+    if (fabs(e) > LOCK_LIMIT) {
+      out.lock = k + 1;
+      break;
+    }
+  }
+  for (k = steady; k < cap->n; k++) {
+    double e = wrap(rd->tau[k] - als_chan_true_tau(cap->chan, k));
+    out.rms += e * e;
+    out.mean += e;
+    count++;
+  }
+  out.rms = sqrt(out.rms / count);
+  out.mean /= count;
+  als_twin_free(rd);
+  return out;
+}
+
+static const double offsets[3] = {5e-4, -5e-4, 2e-4};
+
+/* returns the number of (offset, seed) runs that miss a target */
+static int loop_table(const struct als_twin_config *cfg, struct capture caps[3][SEEDS], int seeds, int first_seed) {
+  int o, s, misses = 0;
+  for (o = 0; o < 3; o++) {
+    double worst_rms = 0;
+    long worst_lock = 0;
+    for (s = 0; s < seeds; s++) {
+      struct loop_figures f = measure(cfg, &caps[o][s]);
+      int ok = f.lock <= LOCK_TARGET && f.rms <= RMS_TARGET;
+      if (!ok) misses++;
+      if (f.rms > worst_rms) worst_rms = f.rms;
+      if (f.lock > worst_lock) worst_lock = f.lock;
+      printf("  offset %+.0e seed %2d phase %.3f  lock %5ld bits  rms %.4f  mean %+.4f  %s\n", offsets[o],
+             first_seed + s, phase_of(first_seed + s), f.lock, f.rms, f.mean, ok ? "ok" : "MISS");
+    }
+    printf("  offset %+.0e worst lock %ld bits, worst rms %.4f bit\n", offsets[o], worst_lock, worst_rms);
+  }
+  return misses;
+}
+
+struct gain_set {
+  int acq_kp, acq_ki, trk_kp, trk_ki, acq_len;
+};
+
+static void apply(struct als_twin_config *cfg, const struct gain_set *g) {
+  cfg->acq_kp = g->acq_kp;
+  cfg->acq_ki = g->acq_ki;
+  cfg->trk_kp = g->trk_kp;
+  cfg->trk_ki = g->trk_ki;
+  cfg->acq_len = g->acq_len;
+}
+
+/* worst figures over all runs, misses first */
+static double score(const struct als_twin_config *cfg, struct capture caps[3][SEEDS], int *misses) {
+  int o, s;
+  long worst_lock = 0;
+  double worst_rms = 0;
+  *misses = 0;
+  for (o = 0; o < 3; o++)
+    for (s = 0; s < SEEDS; s++) {
+      struct loop_figures f = measure(cfg, &caps[o][s]);
+      if (f.lock > LOCK_TARGET || f.rms > RMS_TARGET) ++*misses;
+      if (f.lock > worst_lock) worst_lock = f.lock;
+      if (f.rms > worst_rms) worst_rms = f.rms;
+    }
+  return *misses * 1e6 + worst_lock + 1000.0 * worst_rms;
+}
+
+static void search(struct als_twin_config *cfg, struct capture caps[3][SEEDS], int full) {
+  static const int lengths[5] = {50, 75, 100, 150, 200};
+  int acq_low = full ? 10 : 11, acq_high = full ? 14 : 11;
+  struct gain_set g, best = {0, 0, 0, 0, 0};
+  double best_score = 1e30;
+  int best_misses = 0, misses, l;
+  for (l = full ? 0 : 4; l < (full ? 4 : 5); l++)
+    for (g.acq_kp = acq_low; g.acq_kp <= acq_high; g.acq_kp++)
+      for (g.acq_ki = acq_low - 6; g.acq_ki <= acq_high - 6; g.acq_ki++)
+        for (g.trk_kp = 8; g.trk_kp <= 12; g.trk_kp++)
+          for (g.trk_ki = 1; g.trk_ki <= 5; g.trk_ki++) {
+            double v;
+            g.acq_len = lengths[l];
+            apply(cfg, &g);
+            v = score(cfg, caps, &misses);
+            if (v < best_score) {
+              best_score = v;
+              best = g;
+              best_misses = misses;
+            }
+          }
+  apply(cfg, &best);
+  printf("best gain set: ACQ_KP %d ACQ_KI %d TRK_KP %d TRK_KI %d ACQ_LEN %d, %d of %d runs miss\n", best.acq_kp,
+         best.acq_ki, best.trk_kp, best.trk_ki, best.acq_len, best_misses, 3 * SEEDS);
+  fflush(stdout);
+}
+
+static int run_loop(struct als_twin_config *cfg) {
+  static struct capture caps[3][SEEDS], fresh[3][SEEDS];
+  const int all = 3 * SEEDS;
+  struct als_twin_config base = *cfg;
+  int o, s, ted, misses, result = 0;
+  for (o = 0; o < 3; o++)
+    for (s = 0; s < SEEDS; s++) capture_read(&caps[o][s], s + 1, offsets[o], 0, 5000);
+
+  cfg->loop_only = 1;
+  for (ted = 0; ted < 2; ted++) {
+    *cfg = base;
+    cfg->loop_only = 1;
+    cfg->ted_target = ted;
+    printf("tracking detector %s, register default gains\n",
+           ted ? "with target-weighted decisions" : "as specified (decisions +-1)");
+    misses = loop_table(cfg, caps, SEEDS, 1);
+    printf("  %d of %d runs miss lock <= %d bits or rms <= %.2f bit\n", misses, all, LOCK_TARGET, RMS_TARGET);
+    if (!misses) continue;
+
+    search(cfg, caps, ted);
+    misses = loop_table(cfg, caps, SEEDS, 1);
+    printf("  %d of %d runs miss lock <= %d bits or rms <= %.2f bit\n", misses, all, LOCK_TARGET, RMS_TARGET);
+    if (misses) {
+      result = 1;
+      continue;
+    }
+
+    /* the search saw its own seeds, so check the chosen set on fresh ones */
+    for (o = 0; o < 3; o++)
+      for (s = 0; s < FRESH_SEEDS; s++) capture_read(&fresh[o][s], SEEDS + s + 1, offsets[o], 0, 5000);
+    printf("chosen set on seeds %d to %d\n", SEEDS + 1, SEEDS + FRESH_SEEDS);
+    misses = loop_table(cfg, fresh, FRESH_SEEDS, SEEDS + 1);
+    printf("  %d of %d runs miss lock <= %d bits or rms <= %.2f bit\n", misses, 3 * FRESH_SEEDS, LOCK_TARGET,
+           RMS_TARGET);
+    if (misses) result = 1;
+    for (o = 0; o < 3; o++)
+      for (s = 0; s < FRESH_SEEDS; s++) release(&fresh[o][s]);
+  }
+
+  *cfg = base;
+  for (o = 0; o < 3; o++)
+    for (s = 0; s < SEEDS; s++) release(&caps[o][s]);
+  return result;
+}
+
+/* bit errors of one read in the data field, track 2 aligned by search */
+static void count_errors(const struct als_twin_config *cfg, struct capture *cap, long errors[2], long bits[2]) {
+  struct als_twin_read *rd = als_twin_run(cfg, cap->x1, cap->x2, cap->n);
+  long first = PREAMBLE + 32 + 200, last = cap->n - 100, best_errors = -1, i;
+  int shift, best = 0;
+  for (shift = -12; shift <= 12; shift++) {
+    long e = 0;
+    for (i = 0; i < rd->step_count; i++) {
+      const struct als_twin_step *st = &rd->steps[i];
+      long index = st->j + cfg->step_lag - EQ_DELAY + shift;
+      if (st->type == ALS_TWIN_SLIP1 || st->k < first || st->k >= last) continue;
+      e += (st->llr2 > 0) != als_chan_bit(cap->chan, 2, (int)index);
+    }
+    if (best_errors < 0 || e < best_errors) {
+      best_errors = e;
+      best = shift;
+    }
+  }
+  for (i = 0; i < rd->step_count; i++) {
+    const struct als_twin_step *st = &rd->steps[i];
+    if (st->k < first || st->k >= last) continue;
+    if (st->type != ALS_TWIN_SLIP2) {
+      errors[0] += (st->llr1 > 0) != als_chan_bit(cap->chan, 1, (int)(st->k + cfg->step_lag - EQ_DELAY));
+      bits[0]++;
+    }
+    if (st->type != ALS_TWIN_SLIP1) {
+      errors[1] += (st->llr2 > 0) != als_chan_bit(cap->chan, 2, (int)(st->j + cfg->step_lag - EQ_DELAY + best));
+      bits[1]++;
+    }
+  }
+  als_twin_free(rd);
+}
+
+static int run_ber(struct als_twin_config *cfg, int argc, char **argv) {
+  int a, s, lag, result = 0;
+  for (a = 0; a < argc; a++) {
+    int noiseless = !strcmp(argv[a], "noiseless");
+    double snr = noiseless ? 0 : atof(argv[a]);
+    for (lag = 0; lag <= EQ_DELAY; lag += EQ_DELAY) {
+      long errors[2] = {0, 0}, bits[2] = {0, 0};
+      cfg->step_lag = lag;
+      for (s = 0; s < 5; s++) {
+        struct capture cap;
+        capture_read(&cap, 100 + s, s & 1 ? -5e-4 : 5e-4, snr, 40000);
+        if (noiseless) {
+          long k;
+          als_chan_set(cap.chan, "noiseless", 1);
+          for (k = 0; k < cap.n; k++) {
+            cap.x1[k] = als_chan_sample(cap.chan, 1, k);
+            cap.x2[k] = als_chan_sample(cap.chan, 2, k);
+          }
+        }
+        count_errors(cfg, &cap, errors, bits);
+        release(&cap);
+      }
+      if (noiseless && (errors[0] || errors[1])) result = 1;
+      printf("%s%s step lag %d: track 1 %ld errors in %ld bits (%.2e), track 2 %ld in %ld (%.2e)\n",
+             noiseless ? "noiseless" : "snr ", noiseless ? "" : argv[a], lag, errors[0], bits[0],
+             (double)errors[0] / bits[0], errors[1], bits[1], (double)errors[1] / bits[1]);
+    }
+  }
+  cfg->step_lag = 0;
+  return result;
+}
+
+int main(int argc, char **argv) {
+  struct als_twin_config cfg;
+  als_twin_default(&cfg);
+  if (argc < 3) {
+    fprintf(stderr, "usage: run_twin loop bank-file | run_twin ber bank-file noiseless|snr-db ...\n");
+    return 2;
+  }
+  if (als_twin_load_bank(&cfg, argv[2])) {
+    fprintf(stderr, "cannot read bank %s\n", argv[2]);
+    return 2;
+  }
+  if (!strcmp(argv[1], "loop")) return run_loop(&cfg);
+  if (!strcmp(argv[1], "ber")) {
+    return run_ber(&cfg, argc - 3, argv + 3);
+  }
+  fprintf(stderr, "unknown mode %s\n", argv[1]);
+  return 2;
+}

@@ -1,0 +1,1271 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "als_chan.h"
+#include "als_model.h"
+
+#define PREAMBLE 512
+#define SYNC_MARK 0x1ACFFC1Du
+#define SECTOR 36864
+#define SECTOR_LEN (PREAMBLE + 32 + SECTOR)
+#define TAPS 12
+#define MAIN_TAP 5
+#define LATENCY 590
+
+static int failures;
+static int checks;
+
+static void check(int ok, const char *what)
+{
+    checks++;
+    if (!ok) {
+        failures++;
+        printf("FAIL %s\n", what);
+    }
+}
+
+/* bank words by offset within a bank window */
+typedef struct {
+    int coef[4][TAPS];
+    unsigned own;
+    unsigned cross;
+    char source[256];
+    char tag[16];
+} bank_t;
+
+static int load_bank(bank_t *b, const char *path)
+{
+    FILE *f = fopen(path, "r");
+    char line[256];
+    int seen = 0;
+
+    if (!f)
+        return -1;
+    while (fgets(line, sizeof(line), f)) {
+        unsigned offset;
+        unsigned value;
+        if (line[0] == '#' || sscanf(line, "%x %x", &offset, &value) != 2)
+            continue;
+        if (offset < 4 * 4 * TAPS && offset % 4 == 0) {
+            int v = (int)(value & 1023);
+            b->coef[offset / 4 / TAPS][offset / 4 % TAPS] = v >= 512 ? v - 1024 : v;
+            seen++;
+        } else if (offset == 0x100) {
+            b->own = value;
+            seen++;
+        } else if (offset == 0x104) {
+            b->cross = value;
+            seen++;
+        }
+    }
+    fclose(f);
+    if (seen != 4 * TAPS + 2)
+        return -1;
+    snprintf(b->source, sizeof(b->source), "%s", path);
+    snprintf(b->tag, sizeof(b->tag), "fitted");
+    return 0;
+}
+
+/* least squares with gaussian elimination, n unknowns */
+static int solve(double *a, double *rhs, int n)
+{
+    int i;
+    int j;
+    int k;
+
+    for (i = 0; i < n; i++) {
+        int pivot = i;
+        for (j = i + 1; j < n; j++)
+            if (fabs(a[j * n + i]) > fabs(a[pivot * n + i]))
+                pivot = j;
+        if (fabs(a[pivot * n + i]) < 1e-12)
+            return -1;
+        for (k = 0; k < n; k++) {
+            double t = a[i * n + k];
+            a[i * n + k] = a[pivot * n + k];
+            a[pivot * n + k] = t;
+        }
+        {
+            double t = rhs[i];
+            rhs[i] = rhs[pivot];
+            rhs[pivot] = t;
+        }
+        for (j = i + 1; j < n; j++) {
+            double f = a[j * n + i] / a[i * n + i];
+            for (k = i; k < n; k++)
+                a[j * n + k] -= f * a[i * n + k];
+            rhs[j] -= f * rhs[i];
+        }
+    }
+    for (i = n - 1; i >= 0; i--) {
+        for (k = i + 1; k < n; k++)
+            rhs[i] -= a[i * n + k] * rhs[k];
+        rhs[i] /= a[i * n + i];
+    }
+    return 0;
+}
+
+/* fallback bank: own targets (16, 2) on both tracks with no cross taps, F11 and F21 fitted by least
+   squares on the noiseless channel at delay MAIN_TAP, F22 and F12 equal to them because the channel is
+   symmetric in its readers. The tracking timing error scales with f0^2 + f1^2, so this target gives the
+   track-2 loop about a sixth of the gain it has with the fitted bank. */
+static void fit_bank(bank_t *b)
+{
+    enum { N = 2 * TAPS, BITS = 20000 };
+    const int g0 = 16;
+    const int g1 = 2;
+    void *chan = als_chan_create(7);
+    double a[N * N];
+    double rhs[N];
+    double row[N];
+    int i;
+    int j;
+    long k;
+
+    als_chan_set(chan, "noiseless", 1);
+    als_chan_set(chan, "t2_offset", 0);
+    als_chan_write_sector(chan, 1, 0, 0, BITS, ALS_CHAN_RANDOM);
+    als_chan_write_sector(chan, 2, 0, 0, BITS, ALS_CHAN_RANDOM);
+    memset(a, 0, sizeof(a));
+    memset(rhs, 0, sizeof(rhs));
+    for (k = 40; k < BITS - 40; k++) {
+        double want = g0 * (als_chan_bit(chan, 1, (int)(k - MAIN_TAP)) ? 1.0 : -1.0) +
+                      g1 * (als_chan_bit(chan, 1, (int)(k - MAIN_TAP - 1)) ? 1.0 : -1.0);
+        for (i = 0; i < TAPS; i++) {
+            row[i] = als_chan_sample(chan, 1, k - i) / 128.0;
+            row[TAPS + i] = als_chan_sample(chan, 2, k - i) / 128.0;
+        }
+        for (i = 0; i < N; i++) {
+            rhs[i] += row[i] * want;
+            for (j = 0; j < N; j++)
+                a[i * N + j] += row[i] * row[j];
+        }
+    }
+    solve(a, rhs, N);
+    {
+        double mse = 0;
+        long count = 0;
+        for (k = 40; k < BITS - 40; k++) {
+            double y = 0;
+            for (i = 0; i < TAPS; i++)
+                y += rhs[i] * als_chan_sample(chan, 1, k - i) / 128.0 + rhs[TAPS + i] * als_chan_sample(chan, 2, k - i) / 128.0;
+            y -= g0 * (als_chan_bit(chan, 1, (int)(k - MAIN_TAP)) ? 1.0 : -1.0) +
+                 g1 * (als_chan_bit(chan, 1, (int)(k - MAIN_TAP - 1)) ? 1.0 : -1.0);
+            mse += y * y;
+            count++;
+        }
+        printf("fallback fit mse %.3f against the target (%d, %d)\n", mse / count, g0, g1);
+    }
+    for (i = 0; i < TAPS; i++) {
+        double c11 = floor(rhs[i] + 0.5);
+        double c21 = floor(rhs[TAPS + i] + 0.5);
+        c11 = c11 > 511 ? 511 : (c11 < -512 ? -512 : c11);
+        c21 = c21 > 511 ? 511 : (c21 < -512 ? -512 : c21);
+        b->coef[0][i] = (int)c11;
+        b->coef[1][i] = (int)c21;
+        b->coef[2][i] = (int)c21;
+        b->coef[3][i] = (int)c11;
+    }
+    b->own = (unsigned)g0 | (unsigned)g1 << 8 | (unsigned)g0 << 16 | (unsigned)g1 << 24;
+    b->cross = 0;
+    snprintf(b->source, sizeof(b->source), "least-squares fallback, own targets (%d, %d)", g0, g1);
+    snprintf(b->tag, sizeof(b->tag), "fallback");
+    als_chan_free(chan);
+}
+
+static void idle(void *m, int cycles)
+{
+    while (cycles-- > 0)
+        als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+}
+
+/* the bank goes into bank 1, which is free after reset, and a swap between reads activates it */
+static void install_bank(void *m, const bank_t *b)
+{
+    int f;
+    int i;
+    int err;
+
+    for (f = 0; f < 4; f++)
+        for (i = 0; i < TAPS; i++) {
+            idle(m, 1);
+            check(als_mdl_apb_write_err(m, 0x2000 + 4 * (TAPS * f + i)) == 0, "bank 1 write allowed");
+            als_mdl_apb_write(m, 0x2000 + 4 * (TAPS * f + i), (unsigned)b->coef[f][i] & 1023u);
+        }
+    idle(m, 1);
+    als_mdl_apb_write(m, 0x2100, b->own);
+    idle(m, 1);
+    als_mdl_apb_write(m, 0x2104, b->cross);
+    idle(m, 1);
+    check(als_mdl_apb_write_err(m, 0x1000) == 1, "active bank write refused");
+    als_mdl_apb_write(m, 0x0004, 4);
+    idle(m, 1);
+    check((als_mdl_apb_read(m, 0x0008, &err) & 8u) != 0, "swap pending");
+    idle(m, 2);
+    check(als_mdl_active_bank(m) == 1, "swap applied between reads");
+    check(als_mdl_apb_read(m, 0x2014, &err) == (unsigned)b->coef[0][5] && err == 0, "coefficient read back");
+}
+
+/* sectors of both tracks read as one long read in noiseless mode */
+static void sector_test(const bank_t *b, double offset, int sectors)
+{
+    void *chan = als_chan_create(11);
+    void *m = als_mdl_create();
+    long samples = (long)sectors * SECTOR_LEN + 300;
+    long cycles = samples / 2;
+    long c;
+    long start;
+    int t;
+    char what[200];
+
+    als_chan_set(chan, "noiseless", 1);
+    als_chan_set(chan, "t2_offset", offset);
+    for (t = 1; t <= 2; t++)
+        for (c = 0; c <= sectors; c++)
+            als_chan_write_sector(chan, t, PREAMBLE, SYNC_MARK, SECTOR, ALS_CHAN_RANDOM);
+
+    install_bank(m, b);
+    idle(m, 10);
+    start = als_mdl_cycle_count(m);
+    for (c = 0; c < cycles; c++)
+        als_mdl_cycle(m, 1, als_chan_sample(chan, 1, 2 * c), als_chan_sample(chan, 1, 2 * c + 1),
+                      als_chan_sample(chan, 2, 2 * c), als_chan_sample(chan, 2, 2 * c + 1), 1);
+    idle(m, 40);
+    als_mdl_flush(m);
+
+    for (t = 1; t <= 2; t++) {
+        long bits = 0;
+        long errors = 0;
+        long beats = 0;
+        long bad_last = 0;
+        long late = 0;
+        long max_late = 0;
+        long offset_min = 1L << 40;
+        long offset_max = -(1L << 40);
+        int tdata;
+        int tkeep;
+        int tlast;
+        int due;
+        int depart;
+        int prev_depart = -1;
+        long order_errors = 0;
+
+        while (als_mdl_beat_pop_at(m, t, &tdata, &tkeep, &tlast, &due, &depart)) {
+            int lane;
+            beats++;
+            for (lane = 0; lane < 2; lane++) {
+                int v;
+                long sector;
+                long index;
+                if (!(tkeep >> lane & 1))
+                    continue;
+                v = (tdata >> (8 * lane)) & 63;
+                v = v >= 32 ? v - 64 : v;
+                sector = bits / SECTOR;
+                index = sector * SECTOR_LEN + PREAMBLE + 32 + bits % SECTOR;
+                if (sector >= sectors || (v > 0) != als_chan_bit(chan, t, (int)index))
+                    errors++;
+                if (v == 0)
+                    errors++;
+                bits++;
+            }
+            if (tlast != (bits % SECTOR == 0) || tkeep != 3)
+                bad_last++;
+            if (depart <= prev_depart)
+                order_errors++;
+            prev_depart = depart;
+            if (depart - due > max_late)
+                max_late = depart - due;
+            if (depart > due)
+                late++;
+            if (t == 1) {
+                long later = (bits - 1) / SECTOR * SECTOR_LEN + PREAMBLE + 32 + (bits - 1) % SECTOR;
+                long delta = (due - LATENCY - start) - later / 2;
+                if (delta < offset_min)
+                    offset_min = delta;
+                if (delta > offset_max)
+                    offset_max = delta;
+            }
+        }
+        printf("%s bank, offset %+.0e, track %d: %ld bits, %ld beats, %ld bit errors, %ld tlast/tkeep errors, "
+               "max lateness %ld\n",
+               b->tag, offset, t, bits, beats, errors, bad_last, max_late);
+        snprintf(what, sizeof(what), "%s bank, offset %+.0e track %d delivers every data bit once", b->tag, offset, t);
+        check(bits == (long)sectors * SECTOR, what);
+        snprintf(what, sizeof(what), "%s bank, offset %+.0e track %d hard decisions equal written bits", b->tag, offset, t);
+        check(errors == 0, what);
+        snprintf(what, sizeof(what), "%s bank, offset %+.0e track %d tlast at every sector end", b->tag, offset, t);
+        check(bad_last == 0, what);
+        snprintf(what, sizeof(what), "%s bank, offset %+.0e track %d beats leave in order", b->tag, offset, t);
+        check(order_errors == 0, what);
+        if (t == 1) {
+            snprintf(what, sizeof(what), "%s bank, offset %+.0e track 1 due times at a fixed delay", b->tag, offset);
+            check(offset_min == offset_max && late == 0, what);
+        } else {
+            snprintf(what, sizeof(what), "%s bank, offset %+.0e track 2 at most 10 cycles late", b->tag, offset);
+            check(max_late <= 10, what);
+        }
+    }
+    {
+        int spread = als_mdl_spread_max(m);
+        printf("%s bank, offset %+.0e, metric spread %d\n", b->tag, offset, spread);
+        snprintf(what, sizeof(what), "%s bank, offset %+.0e metric spread within 1533", b->tag, offset);
+        check(spread >= 0 && spread <= 1533, what);
+    }
+    als_mdl_free(m);
+    als_chan_free(chan);
+}
+
+/* noisy read, for the spread bound under wrong decisions */
+static void noisy_spread_test(const bank_t *b)
+{
+    void *chan = als_chan_create(23);
+    void *m = als_mdl_create();
+    long c;
+    int spread;
+
+    als_chan_set(chan, "snr_db", 8);
+    als_chan_set(chan, "t2_offset", 5e-4);
+    als_chan_write_sector(chan, 1, PREAMBLE, SYNC_MARK, 8000, ALS_CHAN_RANDOM);
+    als_chan_write_sector(chan, 2, PREAMBLE, SYNC_MARK, 8000, ALS_CHAN_RANDOM);
+    install_bank(m, b);
+    for (c = 0; c < 4000; c++)
+        als_mdl_cycle(m, 1, als_chan_sample(chan, 1, 2 * c), als_chan_sample(chan, 1, 2 * c + 1),
+                      als_chan_sample(chan, 2, 2 * c), als_chan_sample(chan, 2, 2 * c + 1), 1);
+    idle(m, 40);
+    als_mdl_flush(m);
+    spread = als_mdl_spread_max(m);
+    printf("noisy read metric spread %d\n", spread);
+    check(spread >= 0 && spread <= 1533, "noisy read metric spread within 1533");
+    als_mdl_free(m);
+    als_chan_free(chan);
+}
+
+/* random step records with the largest branch metrics, slips 64 steps apart */
+static void random_spread_test(void)
+{
+    enum { N = 64 * 40 + 32 };
+    static int lo[N];
+    static int hi[N];
+    static int l1[N];
+    static int l2[N];
+    void *d = als_mdl_det_create();
+    unsigned seed = 12345;
+    int n;
+    int spread;
+
+    for (n = 0; n < N; n++) {
+        int type = n % 64 == 17 ? 1 + (n / 64) % 2 : 0;
+        int y1;
+        int y2;
+        seed = seed * 1103515245u + 12345u;
+        y1 = (int)(seed >> 24) - 128;
+        seed = seed * 1103515245u + 12345u;
+        y2 = (int)(seed >> 24) - 128;
+        if (n >= N - 32)
+            type = 3;
+        lo[n] = (int)((unsigned)type | ((seed >> 8) & 15u) << 2 | ((unsigned)y1 & 1u) << 31);
+        hi[n] = (int)((((unsigned)y1 & 255u) >> 1) | ((unsigned)y2 & 255u) << 7);
+        if (type == 3)
+            lo[n] = 3, hi[n] = 0;
+    }
+    for (n = 0; n < N; n++)
+        als_mdl_det_push(d, lo[n], hi[n]);
+    als_mdl_det_finish(d, 0, 0x7f817f81u, 0x40c040c0u, 0, 0);
+    spread = als_mdl_det_spread(d);
+    printf("random records metric spread %d\n", spread);
+    check(spread >= 0 && spread <= 1533, "random records metric spread within 1533");
+    als_mdl_det_free(d);
+
+    /* the array entry point agrees with the handle entry point */
+    als_mdl_det_run(lo, hi, N, 0, 0x7f817f81u, 0x40c040c0u, l1, l2);
+    d = als_mdl_det_create();
+    for (n = 0; n < N; n++)
+        als_mdl_det_push(d, lo[n], hi[n]);
+    als_mdl_det_finish(d, 0, 0x7f817f81u, 0x40c040c0u, 0x7f817f81u, 0x40c040c0u);
+    for (n = 0; n < N; n++) {
+        int a;
+        int b;
+        als_mdl_det_get(d, n, &a, &b);
+        if (a != l1[n] || b != l2[n])
+            break;
+    }
+    check(n == N, "det_run agrees with det_push");
+    als_mdl_det_free(d);
+}
+
+/* farrow against cubic lagrange in double */
+static void farrow_test(void)
+{
+    unsigned seed = 99;
+    long worst_violation = 0;
+    double worst = 0;
+    int n;
+
+    for (n = 0; n < 200000; n++) {
+        int x[4];
+        int i;
+        int mu;
+        double u;
+        double exact;
+        double h1;
+        double bound;
+        int fixed;
+        for (i = 0; i < 4; i++) {
+            seed = seed * 1103515245u + 12345u;
+            x[i] = (int)(seed >> 25) - 64;
+        }
+        seed = seed * 1103515245u + 12345u;
+        mu = (int)(seed >> 26);
+        u = mu / 64.0;
+        exact = 2.0 * (-u * (u - 1) * (u - 2) / 6 * x[0] + (u + 1) * (u - 1) * (u - 2) / 2 * x[1] -
+                       (u + 1) * u * (u - 2) / 2 * x[2] + (u + 1) * u * (u - 1) / 6 * x[3]);
+        h1 = 3.0 * (exact - 2.0 * x[1]);
+        /* three floors lose under 3 in h1, 171/512 exceeds 1/3 by 1/1536, the final rounding 1/2 */
+        bound = 1.0 + fabs(h1) / 1536.0 + 0.5 + 1e-9;
+        if (exact > 127)
+            exact = 127;
+        if (exact < -128)
+            exact = -128;
+        fixed = als_mdl_farrow(x[0], x[1], x[2], x[3], mu);
+        if (fabs(fixed - exact) > worst)
+            worst = fabs(fixed - exact);
+        if (fabs(fixed - exact) > bound)
+            worst_violation++;
+        if (mu == 0 && fixed != 2 * x[1])
+            worst_violation++;
+    }
+    printf("farrow: worst deviation %.3f half-samples, %ld outside the rounding bound\n", worst, worst_violation);
+    check(worst_violation == 0, "farrow within its rounding bound");
+}
+
+/* branch metric against the expected values in double */
+static void bm_test(void)
+{
+    unsigned seed = 4242;
+    long bad = 0;
+    int n;
+
+    for (n = 0; n < 200000; n++) {
+        unsigned own;
+        unsigned cross;
+        int type;
+        int bin;
+        int y1;
+        int y2;
+        int state;
+        int a;
+        int b;
+        int shift;
+        int lo;
+        int hi;
+        int fixed;
+        double g[8];
+        double t;
+        double s3, s2, s1, s0, A, B;
+        double e1 = 0, e2 = 0, d1, d2, sq, ref;
+        int i;
+
+        seed = seed * 1103515245u + 12345u;
+        own = seed;
+        seed = seed * 1103515245u + 12345u;
+        cross = seed;
+        seed = seed * 1103515245u + 12345u;
+        type = (int)(seed >> 30);
+        bin = (int)(seed >> 26) & 15;
+        state = (int)(seed >> 22) & 15;
+        a = (int)(seed >> 21) & 1;
+        b = (int)(seed >> 20) & 1;
+        shift = (int)(seed >> 16) & 7;
+        seed = seed * 1103515245u + 12345u;
+        y1 = (int)(seed >> 24) - 128;
+        y2 = (int)((seed >> 16) & 255) - 128;
+        lo = (int)((unsigned)type | (unsigned)bin << 2 | ((unsigned)y1 & 1u) << 31);
+        hi = (int)((((unsigned)y1 & 255u) >> 1) | ((unsigned)y2 & 255u) << 7);
+        fixed = als_mdl_det_bm(lo, hi, shift, own, cross, state, a, b);
+
+        for (i = 0; i < 4; i++) {
+            g[i] = (signed char)(own >> (8 * i));
+            g[4 + i] = (signed char)(cross >> (8 * i));
+        }
+        t = (2 * bin + 1) / 32.0;
+        s3 = state & 8 ? 1 : -1;
+        s2 = state & 4 ? 1 : -1;
+        s1 = state & 2 ? 1 : -1;
+        s0 = state & 1 ? 1 : -1;
+        A = a ? 1 : -1;
+        B = b ? 1 : -1;
+        /* g0 g1 f0 f1 c0 c1 d0 d1 */
+        if (type == 0) {
+            e1 = g[0] * s3 + g[1] * s2 + t * g[4] * B + ((1 - t) * g[4] + t * g[5]) * s1 + (1 - t) * g[5] * s0;
+            e2 = g[2] * B + g[3] * s1 + (1 - t) * g[6] * A + (t * g[6] + (1 - t) * g[7]) * s3 + t * g[7] * s2;
+        } else if (type == 1) {
+            e2 = g[2] * B + g[3] * s1 + g[6] * s3 + g[7] * s2;
+        } else if (type == 2) {
+            e1 = g[0] * s3 + g[1] * s2 + g[4] * s1 + g[5] * s0;
+        }
+        d1 = y1 - floor(e1 + 0.5);
+        d2 = y2 - floor(e2 + 0.5);
+        sq = type == 0 ? d1 * d1 + d2 * d2 : (type == 1 ? d2 * d2 : (type == 2 ? d1 * d1 : 0));
+        ref = floor(sq / (double)(1 << shift));
+        if (ref > 511)
+            ref = 511;
+        if (fixed != (int)ref)
+            bad++;
+        /* the unrounded expected values differ by at most half a sample */
+        if (type == 0 && fabs((y1 - e1) * (y1 - e1) + (y2 - e2) * (y2 - e2) - sq) >
+                             fabs(d1) + fabs(d2) + 0.5 + 1e-9)
+            bad++;
+    }
+    printf("branch metric: %ld mismatches against double\n", bad);
+    check(bad == 0, "branch metric matches double arithmetic");
+}
+
+/* lms in known-data or decision-directed mode, with a swap requested in the middle of a sector */
+static void lms_swap_test(const bank_t *b, int known, double offset)
+{
+    void *chan = als_chan_create(31);
+    void *m = als_mdl_create();
+    const char *mode = known ? "known-data" : "decision-directed";
+    long samples = 2L * SECTOR_LEN + 300;
+    long c;
+    long swap_cycle = 0;
+    int t;
+    int f;
+    int i;
+    int err;
+    long data_steps = 0;
+    long bank_errors = 0;
+    long known_errors = 0;
+    long bit_errors = 0;
+    long count[2] = {0, 0};
+    int changed = 0;
+    int frozen_ok = 1;
+    int lo;
+    int hi;
+    int l1;
+    int l2;
+    char what[200];
+
+    als_chan_set(chan, "noiseless", 1);
+    als_chan_set(chan, "t2_offset", offset);
+    for (t = 1; t <= 2; t++)
+        for (c = 0; c < 3; c++)
+            als_chan_write_sector(chan, t, PREAMBLE, SYNC_MARK, SECTOR, ALS_CHAN_RANDOM);
+
+    install_bank(m, b);
+    idle(m, 700);
+    for (f = 0; f < 4; f++)
+        for (i = 0; i < TAPS; i++) {
+            idle(m, 1);
+            check(als_mdl_apb_write_err(m, 0x1000 + 4 * (TAPS * f + i)) == 0, "drained bank 0 write allowed");
+            als_mdl_apb_write(m, 0x1000 + 4 * (TAPS * f + i), (unsigned)b->coef[f][i] & 1023u);
+        }
+    idle(m, 1);
+    als_mdl_apb_write(m, 0x1100, b->own);
+    idle(m, 1);
+    als_mdl_apb_write(m, 0x1104, b->cross);
+    idle(m, 1);
+    als_mdl_apb_write(m, 0x0004, known ? 3u : 1u);
+
+    /* known data of both sectors, ahead of the read */
+    if (known)
+        for (t = 1; t <= 2; t++)
+            for (c = 0; c < 2; c++)
+                for (i = 0; i < SECTOR; i += 2) {
+                    int first = c * SECTOR_LEN + PREAMBLE + 32;
+                    als_mdl_kd_beat(m, t, als_chan_bit(chan, t, first + i) | als_chan_bit(chan, t, first + i + 1) << 1,
+                                    i == 0);
+                }
+
+    for (c = 0; c < samples / 2; c++) {
+        als_mdl_cycle(m, 1, als_chan_sample(chan, 1, 2 * c), als_chan_sample(chan, 1, 2 * c + 1),
+                      als_chan_sample(chan, 2, 2 * c), als_chan_sample(chan, 2, 2 * c + 1), 1);
+        if (c == SECTOR_LEN / 4) {
+            als_mdl_apb_write(m, 0x0004, (known ? 3u : 1u) | 4u);
+            swap_cycle = c;
+        }
+    }
+    idle(m, 40);
+    als_mdl_flush(m);
+    check(als_mdl_active_bank(m) == 0, "swap applied during the read");
+
+    /* every data bit of the first sectors on bank 1, of the second on bank 0 */
+    while (als_mdl_step_pop(m, &lo, &hi, &l1, &l2)) {
+        int type = lo & 3;
+        int bank = (lo >> 6) & 1;
+        for (t = 0; t < 2; t++) {
+            int dat = (lo >> (9 + 3 * t)) & 1;
+            int llr = t ? l2 : l1;
+            long sector;
+            long index;
+            int written;
+            if (!dat || type == 3 || (t == 0 && type == 1) || (t == 1 && type == 2))
+                continue;
+            sector = count[t] / SECTOR;
+            index = sector * SECTOR_LEN + PREAMBLE + 32 + count[t] % SECTOR;
+            written = als_chan_bit(chan, t + 1, (int)index);
+            data_steps++;
+            if (bank != (sector == 0 ? 1 : 0))
+                bank_errors++;
+            if (known && (((lo >> (16 + 2 * t)) & 1) != 1 || ((lo >> (15 + 2 * t)) & 1) != written))
+                known_errors++;
+            if (!known && ((lo >> (16 + 2 * t)) & 1))
+                known_errors++;
+            if ((llr > 0) != written)
+                bit_errors++;
+            count[t]++;
+        }
+    }
+    for (f = 0; f < 4; f++)
+        for (i = 0; i < TAPS; i++) {
+            int v = (int)als_mdl_apb_read(m, 0x2000 + 4 * (TAPS * f + i), &err);
+            if (v != b->coef[f][i]) {
+                changed++;
+                if ((f == 0 || f == 3) && (i == 5 || i == 6))
+                    frozen_ok = 0;
+            }
+        }
+    printf("lms %s, offset %+.0e: swap written in cycle %ld, %ld+%ld data bits, %ld bank errors, "
+           "%ld known-bit errors, %ld bit errors, %d coefficients adapted\n",
+           mode, offset, swap_cycle, count[0], count[1], bank_errors, known_errors, bit_errors, changed);
+    snprintf(what, sizeof(what), "lms %s, offset %+.0e: both sectors delivered", mode, offset);
+    check(count[0] == 2 * SECTOR && count[1] == 2 * SECTOR, what);
+    snprintf(what, sizeof(what), "lms %s, offset %+.0e: no sector mixes banks", mode, offset);
+    check(bank_errors == 0, what);
+    snprintf(what, sizeof(what), "lms %s, offset %+.0e: known bits attached", mode, offset);
+    check(known_errors == 0, what);
+    snprintf(what, sizeof(what), "lms %s, offset %+.0e: decisions stay right", mode, offset);
+    check(bit_errors == 0, what);
+    snprintf(what, sizeof(what), "lms %s, offset %+.0e: taps adapted, taps 5 and 6 of F11 and F22 held", mode,
+             offset);
+    check(changed > 0 && frozen_ok, what);
+    als_mdl_free(m);
+    als_chan_free(chan);
+}
+
+/* a read that ends inside a sector, with a wrong track-2 mark so that track 2 misses */
+static void truncate_miss_test(const bank_t *b)
+{
+    void *chan = als_chan_create(41);
+    void *m = als_mdl_create();
+    long stop = SECTOR_LEN + 2001;
+    long c;
+    long bits[2] = {0, 0};
+    long beats_last[2] = {0, 0};
+    int keep_last = 0;
+    long errors = 0;
+    long last_error = -1;
+    unsigned sticky;
+    unsigned mask;
+    int err;
+    int t;
+    int tdata;
+    int tkeep;
+    int tlast;
+    int due;
+
+    als_chan_set(chan, "noiseless", 1);
+    for (t = 1; t <= 2; t++)
+        for (c = 0; c < 2; c++)
+            als_chan_write_sector(chan, t, PREAMBLE, SYNC_MARK, SECTOR, ALS_CHAN_RANDOM);
+    install_bank(m, b);
+    als_mdl_apb_write(m, 0x001C, ~SYNC_MARK);
+    idle(m, 1);
+    for (c = 0; c < stop / 2; c++)
+        als_mdl_cycle(m, 1, als_chan_sample(chan, 1, 2 * c), als_chan_sample(chan, 1, 2 * c + 1),
+                      als_chan_sample(chan, 2, 2 * c), als_chan_sample(chan, 2, 2 * c + 1), 1);
+    idle(m, 100);
+    als_mdl_flush(m);
+    for (t = 1; t <= 2; t++)
+        while (als_mdl_beat_pop(m, t, &tdata, &tkeep, &tlast, &due)) {
+            int lane;
+            for (lane = 0; lane < 2; lane++) {
+                long sector;
+                long index;
+                int v;
+                if (!(tkeep >> lane & 1))
+                    continue;
+                sector = bits[t - 1] / SECTOR;
+                index = sector * SECTOR_LEN + PREAMBLE + 32 + bits[t - 1] % SECTOR;
+                v = (tdata >> (8 * lane)) & 63;
+                v = v >= 32 ? v - 64 : v;
+                if ((v > 0) != als_chan_bit(chan, t, (int)index)) {
+                    errors++;
+                    last_error = bits[t - 1];
+                }
+                bits[t - 1]++;
+            }
+            if (tlast) {
+                beats_last[t - 1]++;
+                keep_last = tkeep;
+            }
+        }
+    sticky = als_mdl_apb_read(m, 0x000C, &err);
+    mask = als_mdl_apb_mask(m, 0x000C);
+    printf("truncated read: track 1 %ld bits with %ld tlast beats (last tkeep %d), track 2 %ld bits, %ld errors, "
+           "sticky 0x%04x mask 0x%04x, misses %u\n",
+           bits[0], beats_last[0], keep_last, bits[1], errors, sticky, mask & 0x7FFF,
+           als_mdl_apb_read(m, 0x004C, &err));
+    /* the read holds SECTOR_LEN + 2001 samples, so track 1 receives data bits of its second sector; the
+       last track-1 bit of a read has no sample of its own in any step and may be wrong */
+    check(bits[0] > SECTOR && beats_last[0] == 2, "truncated sector ends with tlast");
+    check(errors == 0 || (errors == 1 && last_error == bits[0] - 1), "truncated sector decisions");
+    check(bits[1] == 0, "missed track-2 sectors are not delivered");
+    check((sticky & (1u << 5)) && (mask & (1u << 5)), "truncation sticky bit");
+    check((sticky & (1u << 4)) && (mask & (1u << 4)) && !(sticky & (1u << 3)), "track-2 miss sticky bit");
+    check(als_mdl_apb_read(m, 0x004C, &err) >= 1 && als_mdl_apb_read(m, 0x0048, &err) == 0, "miss counters");
+    als_mdl_apb_write(m, 0x000C, 1u << 5);
+    idle(m, 1);
+    check(!(als_mdl_apb_read(m, 0x000C, &err) & (1u << 5)), "truncation sticky bit clears");
+    als_mdl_apb_write(m, 0x004C, 0);
+    idle(m, 1);
+    check(als_mdl_apb_read(m, 0x004C, &err) == 0, "miss counter clears");
+    als_mdl_free(m);
+    als_chan_free(chan);
+}
+
+#if ALS_MODEL_CAPTURE
+/* capture of 4096 steps from track-1 data bit 0, with known bits attached */
+static void capture_test(const bank_t *b)
+{
+    void *chan = als_chan_create(53);
+    void *m = als_mdl_create();
+    long samples = SECTOR_LEN + 300;
+    long c;
+    int t;
+    int i;
+    int err;
+    int busy_error = -2;
+    long records = 0;
+    long known_errors = 0;
+    long track1 = 0;
+    long slips = 0;
+    unsigned status;
+
+    als_chan_set(chan, "noiseless", 1);
+    als_chan_set(chan, "t2_offset", 5e-4);
+    for (t = 1; t <= 2; t++)
+        for (c = 0; c < 2; c++)
+            als_chan_write_sector(chan, t, PREAMBLE, SYNC_MARK, SECTOR, ALS_CHAN_RANDOM);
+    install_bank(m, b);
+    for (t = 1; t <= 2; t++)
+        for (i = 0; i < SECTOR; i += 2) {
+            int first = PREAMBLE + 32;
+            als_mdl_kd_beat(m, t, als_chan_bit(chan, t, first + i) | als_chan_bit(chan, t, first + i + 1) << 1, i == 0);
+        }
+    als_mdl_apb_write(m, 0x0004, 8);
+    idle(m, 1);
+    check((als_mdl_apb_read(m, 0x0004, &err) & 8u) != 0, "capture armed");
+    for (c = 0; c < samples / 2; c++) {
+        als_mdl_cycle(m, 1, als_chan_sample(chan, 1, 2 * c), als_chan_sample(chan, 1, 2 * c + 1),
+                      als_chan_sample(chan, 2, 2 * c), als_chan_sample(chan, 2, 2 * c + 1), 1);
+        if (c == (PREAMBLE + 32) / 2 + 1500)
+            als_mdl_apb_read(m, 0x8000, &busy_error);
+    }
+    idle(m, 600);
+    als_mdl_flush(m);
+    status = als_mdl_apb_read(m, 0x0008, &err);
+    check(busy_error == 1, "capture read while capturing is refused");
+    check((status & 0x300u) == 0x200u && (als_mdl_apb_mask(m, 0x0008) & 0x300u) == 0x300u, "capture done");
+    check((als_mdl_apb_read(m, 0x0004, &err) & 8u) == 0, "capture disarmed when done");
+    for (i = 0; i < 4096; i++) {
+        unsigned lo = als_mdl_apb_read(m, 0x8000 + 8 * i, &err);
+        unsigned hi;
+        int type;
+        if (err || !(als_mdl_apb_mask(m, 0x8000 + 8 * i)))
+            break;
+        hi = als_mdl_apb_read(m, 0x8004 + 8 * i, &err);
+        type = (int)(lo >> 24) & 3;
+        records++;
+        if (hi > 0x7Fu)
+            known_errors++;
+        if (type == 1 || type == 2)
+            slips++;
+        if (type == 1)
+            continue;
+        if (!(lo >> 17 & 1) || (int)(lo >> 16 & 1) != als_chan_bit(chan, 1, (int)(PREAMBLE + 32 + track1)))
+            known_errors++;
+        track1++;
+    }
+    printf("capture: %ld records, %ld track-1 bits, %ld slip records, %ld known-bit errors, busy read error %d\n",
+           records, track1, slips, known_errors, busy_error);
+    check(records == 4096 && known_errors == 0 && slips > 0, "capture records hold the known bits from data bit 0");
+    als_mdl_free(m);
+    als_chan_free(chan);
+}
+#else
+/* without the capture SRAM every access to its window is refused and arming does nothing */
+static void capture_test(const bank_t *b)
+{
+    static const int words[] = {0x8000, 0x8001, 0x8004, 0x8007, 0x9FF8, 0xC000, 0xFFFC, 0xFFFF};
+    void *m = als_mdl_create();
+    unsigned v;
+    int err;
+    int bad = 0;
+    int i;
+
+    install_bank(m, b);
+    als_mdl_apb_write(m, 0x0004, 8);
+    idle(m, 1);
+    v = als_mdl_apb_read(m, 0x0004, &err);
+    check(!(v & 8u) && (als_mdl_apb_mask(m, 0x0004) & 8u) && err == 0, "CAP_ARM has no effect without capture");
+    v = als_mdl_apb_read(m, 0x0008, &err);
+    check(!(v & 0x300u) && (als_mdl_apb_mask(m, 0x0008) & 0x300u) == 0x300u, "capture status stays clear");
+    for (i = 0; i < (int)(sizeof(words) / sizeof(words[0])); i++) {
+        idle(m, 1);
+        v = als_mdl_apb_read(m, words[i], &err);
+        if (v != 0 || err != 1)
+            bad++;
+        if (als_mdl_apb_write_err(m, words[i]) != 1)
+            bad++;
+    }
+    printf("capture window without capture SRAM: %d unexpected outcomes\n", bad);
+    check(bad == 0, "capture window reads and writes are PSLVERR and read zero");
+    als_mdl_free(m);
+}
+#endif
+
+/* reset values, ignored address bits, sign extension in the bank window */
+static void register_test(void)
+{
+    void *m = als_mdl_create();
+    unsigned v;
+    int err;
+    int i;
+    int bad = 0;
+
+    idle(m, 2);
+    check(als_mdl_apb_read(m, 0x0024, &err) == 0x004B295Du && err == 0, "LOOP reset value");
+    check(als_mdl_apb_read(m, 0x0028, &err) == 0x00004000u && err == 0, "PREEQ reset value");
+    check(als_mdl_apb_read(m, 0x0014, &err) == 0x12800040u && err == 0, "FRAME reset value");
+    check(als_mdl_apb_read(m, 0x0020, &err) == 0x408u && err == 0, "DET reset value");
+    check(als_mdl_apb_read(m, 0x0010, &err) == 590u && err == 0, "LATENCY reset value");
+    for (i = 1; i < 4; i++) {
+        if (als_mdl_apb_read(m, i, &err) != 0x414C5301u || err)
+            bad++;
+        if (als_mdl_apb_read(m, 0x0024 + i, &err) != 0x004B295Du || err)
+            bad++;
+    }
+    check(bad == 0, "address bits 1:0 ignored on reads");
+    als_mdl_apb_write(m, 0x0033, 0x5A);
+    idle(m, 1);
+    check(als_mdl_apb_read(m, 0x0030, &err) == 0x5Au, "address bits 1:0 ignored on writes");
+    als_mdl_apb_write(m, 0x2400 + 4 * 7 + 2, 0x000000F3u);
+    idle(m, 1);
+    als_mdl_apb_write(m, 0x2A00 + 4 * 33 + 1, 0x12345680u);
+    idle(m, 1);
+    als_mdl_apb_write(m, 0x2A00, 0x7Fu);
+    idle(m, 1);
+    v = als_mdl_apb_read(m, 0x2400 + 4 * 7, &err);
+    check(v == 0xFFFFFFF3u && err == 0, "perceptron weight reads back sign-extended");
+    v = als_mdl_apb_read(m, 0x2A00 + 4 * 33, &err);
+    check(v == 0xFFFFFF80u && err == 0, "perceptron bias reads back sign-extended");
+    check(als_mdl_apb_read(m, 0x2A00, &err) == 0x7Fu, "positive bias reads back unchanged");
+    check(als_mdl_apb_write_err(m, 0x2A00 + 4 * 34) == 1 && als_mdl_apb_write_err(m, 0x2400 + 4 * 368) == 1,
+          "offsets past the perceptron tables are unmapped");
+    als_mdl_free(m);
+}
+
+/* te words recomputed from the track-1 samples that the steps carry */
+static void te_test(const bank_t *b, double offset)
+{
+    enum { CYCLES = 6000 };
+    void *chan = als_chan_create(61);
+    void *m = als_mdl_create();
+    static int y1[2 * CYCLES + 8];
+    int g0 = (signed char)(b->own & 255);
+    int g1 = (signed char)((b->own >> 8) & 255);
+    long n1 = 0;
+    long words = 0;
+    long mismatches = 0;
+    long nonzero = 0;
+    long c;
+    int lo;
+    int hi;
+    int l1;
+    int l2;
+    int te;
+    int cycle;
+    int first_cycle = -1;
+    int prev_dec = -1;
+    int prev_shape = -(g0 + g1);
+    int prev_y = 0;
+    char what[160];
+
+    als_chan_set(chan, "noiseless", 1);
+    als_chan_set(chan, "t2_offset", offset);
+    als_chan_write_sector(chan, 1, PREAMBLE, SYNC_MARK, 2 * CYCLES, ALS_CHAN_RANDOM);
+    als_chan_write_sector(chan, 2, PREAMBLE, SYNC_MARK, 2 * CYCLES, ALS_CHAN_RANDOM);
+    install_bank(m, b);
+    idle(m, 10);
+    for (c = 0; c < CYCLES; c++)
+        als_mdl_cycle(m, 1, als_chan_sample(chan, 1, 2 * c), als_chan_sample(chan, 1, 2 * c + 1),
+                      als_chan_sample(chan, 2, 2 * c), als_chan_sample(chan, 2, 2 * c + 1), 1);
+    idle(m, 40);
+    als_mdl_flush(m);
+
+    /* track-1 step n carries y1[n - 1] */
+    while (als_mdl_step_pop(m, &lo, &hi, &l1, &l2)) {
+        int type = lo & 3;
+        int y = (int)((((unsigned)lo >> 31) | ((unsigned)hi << 1)) & 255u);
+        if (type == 1 || type == 3)
+            continue;
+        if (n1 > 0 && n1 <= 2 * CYCLES)
+            y1[n1 - 1] = y >= 128 ? y - 256 : y;
+        n1++;
+    }
+    while (als_mdl_te_pop_at(m, &te, &cycle)) {
+        int lane;
+        long i;
+        long sum = 0;
+        long want;
+        if (first_cycle < 0)
+            first_cycle = cycle;
+        i = cycle - first_cycle;
+        if (2 * i + 1 >= n1 - 1)
+            break;
+        for (lane = 0; lane < 2; lane++) {
+            int y = y1[2 * i + lane];
+            int dec = y - g1 * prev_dec >= 0 ? 1 : -1;
+            int shape = g0 * dec + g1 * prev_dec;
+            sum += (long)prev_y * shape - (long)y * prev_shape;
+            prev_y = y;
+            prev_dec = dec;
+            prev_shape = shape;
+        }
+        want = (long)floor((sum + 16) / 32.0);
+        want = want > 511 ? 511 : (want < -512 ? -512 : want);
+        if (te != want)
+            mismatches++;
+        if (te != 0)
+            nonzero++;
+        words++;
+    }
+    printf("te words, offset %+.0e: %ld words checked against the step samples, %ld mismatches, %ld nonzero\n",
+           offset, words, mismatches, nonzero);
+    snprintf(what, sizeof(what), "te word follows the shaped timing error, offset %+.0e", offset);
+    check(words >= CYCLES - 2 && mismatches == 0 && nonzero > CYCLES / 4, what);
+    als_mdl_free(m);
+    als_chan_free(chan);
+}
+
+/* known bits per delivered sector of each track */
+typedef struct {
+    long bits;
+    long valid;
+    long wrong;
+    long first_invalid;
+    long last_valid;
+} kd_sector_t;
+
+static void kd_collect(void *m, void *chan, const int *first_sector, kd_sector_t out[2][4])
+{
+    long sector[2] = {-1, -1};
+    long pos[2] = {0, 0};
+    int lo;
+    int hi;
+    int l1;
+    int l2;
+    int t;
+
+    memset(out, 0, sizeof(kd_sector_t) * 8);
+    for (t = 0; t < 2; t++) {
+        int i;
+        for (i = 0; i < 4; i++) {
+            out[t][i].first_invalid = -1;
+            out[t][i].last_valid = -1;
+        }
+    }
+    while (als_mdl_step_pop(m, &lo, &hi, &l1, &l2)) {
+        int type = lo & 3;
+        for (t = 0; t < 2; t++) {
+            unsigned u = (unsigned)lo;
+            kd_sector_t *k;
+            int kb;
+            int kv;
+            if (type == 3 || (t == 0 && type == 1) || (t == 1 && type == 2) || !((u >> (9 + 3 * t)) & 1))
+                continue;
+            if ((u >> (10 + 3 * t)) & 1) {
+                sector[t]++;
+                pos[t] = 0;
+            }
+            if (sector[t] < 0 || sector[t] > 3)
+                continue;
+            k = &out[t][sector[t]];
+            kb = (int)((u >> (15 + 2 * t)) & 1);
+            kv = (int)((u >> (16 + 2 * t)) & 1);
+            k->bits++;
+            if (kv) {
+                int index = (int)((first_sector[t] + sector[t]) * SECTOR_LEN + PREAMBLE + 32 + pos[t]);
+                k->valid++;
+                k->last_valid = pos[t];
+                if (kb != als_chan_bit(chan, t + 1, index))
+                    k->wrong++;
+            } else if (k->first_invalid < 0) {
+                k->first_invalid = pos[t];
+            }
+            pos[t]++;
+        }
+    }
+}
+
+static void kd_feed(void *m, void *chan, int track, int sector, int bits)
+{
+    int first = sector * SECTOR_LEN + PREAMBLE + 32;
+    int i;
+
+    for (i = 0; i < bits; i += 2)
+        als_mdl_kd_beat(m, track, als_chan_bit(chan, track, first + i) | als_chan_bit(chan, track, first + i + 1) << 1,
+                        i == 0);
+}
+
+static void read_samples(void *m, void *chan, long from, long cycles)
+{
+    long c;
+
+    for (c = 0; c < cycles; c++)
+        als_mdl_cycle(m, 1, als_chan_sample(chan, 1, from + 2 * c), als_chan_sample(chan, 1, from + 2 * c + 1),
+                      als_chan_sample(chan, 2, from + 2 * c), als_chan_sample(chan, 2, from + 2 * c + 1), 1);
+}
+
+/* an underrun ends the sector's known bits, and sets its sticky bit only under known-data LMS */
+static void kd_underrun_test(const bank_t *b, unsigned ctrl)
+{
+    void *chan = als_chan_create(71);
+    void *m = als_mdl_create();
+    static const int first_sector[2] = {0, 0};
+    kd_sector_t k[2][4];
+    unsigned sticky;
+    unsigned mask;
+    int expect = (ctrl & 3u) == 3u;
+    int err;
+    int t;
+    int ok = 1;
+    char what[160];
+
+    als_chan_set(chan, "noiseless", 1);
+    for (t = 1; t <= 2; t++)
+        als_chan_write_sector(chan, t, PREAMBLE, SYNC_MARK, SECTOR, ALS_CHAN_RANDOM);
+    install_bank(m, b);
+    idle(m, 10);
+    als_mdl_apb_write(m, 0x0004, ctrl);
+    idle(m, 1);
+    for (t = 1; t <= 2; t++)
+        kd_feed(m, chan, t, 0, 1000);
+    read_samples(m, chan, 0, (PREAMBLE + 32 + 3000) / 2);
+    idle(m, 200);
+    als_mdl_flush(m);
+    kd_collect(m, chan, first_sector, k);
+    for (t = 0; t < 2; t++)
+        if (k[t][0].valid != 1000 || k[t][0].wrong || k[t][0].first_invalid != 1000 || k[t][0].last_valid != 999)
+            ok = 0;
+    sticky = als_mdl_apb_read(m, 0x000C, &err);
+    mask = als_mdl_apb_mask(m, 0x000C);
+    printf("known-data underrun, CTRL 0x%x: track 1 %ld of %ld bits known (first invalid %ld), track 2 %ld of %ld, "
+           "sticky 0x%04x mask 0x%04x\n",
+           ctrl, k[0][0].valid, k[0][0].bits, k[0][0].first_invalid, k[1][0].valid, k[1][0].bits, sticky,
+           mask & 0x7FFF);
+    snprintf(what, sizeof(what), "known bits end at the underrun, CTRL 0x%x", ctrl);
+    check(ok, what);
+    snprintf(what, sizeof(what), "underrun sticky bits %s, CTRL 0x%x", expect ? "set" : "clear", ctrl);
+    check((mask & 0x3000u) == 0x3000u && (sticky & 0x3000u) == (expect ? 0x3000u : 0u), what);
+    als_mdl_free(m);
+    als_chan_free(chan);
+}
+
+/* a sync miss drops the sector's own first beat, a truncation drops up to the next first beat */
+static void kd_discard_test(const bank_t *b)
+{
+    void *chan = als_chan_create(73);
+    void *m = als_mdl_create();
+    static const int miss_first[2] = {0, 1};
+    static const int trunc_first[2] = {1, 1};
+    kd_sector_t k[2][4];
+    int t;
+    int err;
+
+    /* track 2 writes a wrong mark in its first sector */
+    als_chan_set(chan, "noiseless", 1);
+    als_chan_write_sector(chan, 1, PREAMBLE, SYNC_MARK, SECTOR, ALS_CHAN_RANDOM);
+    als_chan_write_sector(chan, 1, PREAMBLE, SYNC_MARK, SECTOR, ALS_CHAN_RANDOM);
+    als_chan_write_sector(chan, 2, PREAMBLE, ~SYNC_MARK, SECTOR, ALS_CHAN_RANDOM);
+    als_chan_write_sector(chan, 2, PREAMBLE, SYNC_MARK, SECTOR, ALS_CHAN_RANDOM);
+    install_bank(m, b);
+    idle(m, 10);
+    als_mdl_apb_write(m, 0x0004, 3);
+    idle(m, 1);
+    for (t = 1; t <= 2; t++) {
+        kd_feed(m, chan, t, 0, SECTOR);
+        kd_feed(m, chan, t, 1, SECTOR);
+    }
+    read_samples(m, chan, 0, (2 * SECTOR_LEN + 300) / 2);
+    idle(m, 200);
+    als_mdl_flush(m);
+    kd_collect(m, chan, miss_first, k);
+    printf("known data after a track-2 miss: track 1 %ld+%ld known, track 2 %ld of %ld known with %ld wrong, "
+           "sticky 0x%04x\n",
+           k[0][0].valid, k[0][1].valid, k[1][0].valid, k[1][0].bits, k[1][0].wrong,
+           als_mdl_apb_read(m, 0x000C, &err) & 0x7FFFu);
+    check(k[0][0].valid == SECTOR && k[0][1].valid == SECTOR && !k[0][0].wrong && !k[0][1].wrong,
+          "track-1 known bits of both sectors");
+    check(k[1][0].bits == SECTOR && k[1][0].valid == SECTOR && k[1][0].wrong == 0 && k[1][1].bits == 0,
+          "known bits after a sync miss belong to the next sector");
+    als_mdl_free(m);
+    als_chan_free(chan);
+
+    /* a read ends inside the first sector, the next read starts at the second */
+    chan = als_chan_create(79);
+    m = als_mdl_create();
+    als_chan_set(chan, "noiseless", 1);
+    for (t = 1; t <= 2; t++) {
+        als_chan_write_sector(chan, t, PREAMBLE, SYNC_MARK, SECTOR, ALS_CHAN_RANDOM);
+        als_chan_write_sector(chan, t, PREAMBLE, SYNC_MARK, SECTOR, ALS_CHAN_RANDOM);
+    }
+    install_bank(m, b);
+    idle(m, 10);
+    for (t = 1; t <= 2; t++) {
+        kd_feed(m, chan, t, 0, SECTOR);
+        kd_feed(m, chan, t, 1, SECTOR);
+    }
+    read_samples(m, chan, 0, SECTOR_LEN / 4);
+    idle(m, 700);
+    als_mdl_flush(m);
+    while (als_mdl_step_pop(m, &t, &t, &t, &t))
+        ;
+    read_samples(m, chan, SECTOR_LEN, (SECTOR_LEN + 300) / 2);
+    idle(m, 200);
+    als_mdl_flush(m);
+    kd_collect(m, chan, trunc_first, k);
+    printf("known data after a truncated sector: track 1 %ld of %ld known with %ld wrong, track 2 %ld of %ld with "
+           "%ld wrong\n",
+           k[0][0].valid, k[0][0].bits, k[0][0].wrong, k[1][0].valid, k[1][0].bits, k[1][0].wrong);
+    check(k[0][0].bits == SECTOR && k[0][0].valid == SECTOR && !k[0][0].wrong && k[1][0].bits == SECTOR &&
+              k[1][0].valid == SECTOR && !k[1][0].wrong,
+          "known bits after a truncation belong to the next sector");
+    als_mdl_free(m);
+    als_chan_free(chan);
+}
+
+/* a swap waits for a write to the other bank and for the other bank to drain */
+static void swap_wait_test(const bank_t *b)
+{
+    void *chan = als_chan_create(83);
+    void *m;
+    int pass;
+    int err;
+    int early;
+    int late;
+    unsigned status;
+    unsigned mask;
+
+    for (pass = 0; pass < 2; pass++) {
+        int before;
+        m = als_mdl_create();
+        idle(m, 5);
+        als_mdl_apb_write(m, 0x0004, 4);
+        idle(m, 1);
+        if (pass)
+            als_mdl_apb_write(m, 0x2000, 0x5);
+        idle(m, 1);
+        before = als_mdl_active_bank(m);
+        idle(m, 1);
+        if (pass)
+            check(before == 0 && als_mdl_active_bank(m) == 1, "swap waits one cycle for a write to the other bank");
+        else
+            check(before == 1, "swap applies at once between reads");
+        als_mdl_free(m);
+    }
+
+    als_chan_set(chan, "noiseless", 1);
+    als_chan_write_sector(chan, 1, PREAMBLE, SYNC_MARK, 4000, ALS_CHAN_RANDOM);
+    als_chan_write_sector(chan, 2, PREAMBLE, SYNC_MARK, 4000, ALS_CHAN_RANDOM);
+    m = als_mdl_create();
+    install_bank(m, b);
+    idle(m, 10);
+    read_samples(m, chan, 0, 1500);
+    idle(m, 1);
+    als_mdl_apb_write(m, 0x0004, 4);
+    idle(m, 2);
+    check(als_mdl_active_bank(m) == 0, "swap back to bank 0 after the read");
+    als_mdl_apb_write(m, 0x0004, 4);
+    idle(m, 100);
+    status = als_mdl_apb_read(m, 0x0008, &err);
+    mask = als_mdl_apb_mask(m, 0x0008);
+    early = als_mdl_active_bank(m);
+    check(early == 0 && (mask & 0xCCu) == 0xCCu && (status & 0xCCu) == 0x88u,
+          "swap waits while the other bank drains");
+    idle(m, 400);
+    late = als_mdl_active_bank(m);
+    mask = als_mdl_apb_mask(m, 0x0008);
+    idle(m, 300);
+    printf("swap during a drain: active bank %d after 100 cycles, %d after 500, %d after 800\n", early, late,
+           als_mdl_active_bank(m));
+    check(late == -1 && !(mask & 4u), "swap held inside the drain bounds is not predicted");
+    check(als_mdl_active_bank(m) == 1, "swap applies once the drain has ended");
+    als_mdl_free(m);
+    als_chan_free(chan);
+}
+
+static void print_bank(const bank_t *b)
+{
+    int f;
+    int i;
+
+    printf("bank: %s\n", b->source);
+    for (f = 0; f < 4; f++) {
+        printf("  F%d%d", f % 2 + 1, f / 2 + 1);
+        for (i = 0; i < TAPS; i++)
+            printf(" %d", b->coef[f][i]);
+        printf("\n");
+    }
+    printf("  own 0x%08x cross 0x%08x\n", b->own, b->cross);
+}
+
+int main(int argc, char **argv)
+{
+    bank_t fitted;
+    bank_t fallback;
+    const char *path = argc > 1 ? argv[1] : "dv/tests/cases/bank_default.txt";
+
+    farrow_test();
+    bm_test();
+    random_spread_test();
+
+    /* the fitted bank is required; the fallback runs too, so that a failure can be told apart */
+    memset(&fitted, 0, sizeof(fitted));
+    check(load_bank(&fitted, path) == 0, "fitted bank loads");
+    memset(&fallback, 0, sizeof(fallback));
+    fit_bank(&fallback);
+    if (fitted.source[0]) {
+        print_bank(&fitted);
+        sector_test(&fitted, 0.0, 2);
+        sector_test(&fitted, 5e-4, 2);
+        sector_test(&fitted, -5e-4, 2);
+    }
+    print_bank(&fallback);
+    sector_test(&fallback, 0.0, 2);
+    sector_test(&fallback, 5e-4, 2);
+    sector_test(&fallback, -5e-4, 2);
+    noisy_spread_test(&fallback);
+    truncate_miss_test(&fallback);
+    capture_test(&fallback);
+    register_test();
+    swap_wait_test(&fallback);
+    if (fitted.source[0]) {
+        te_test(&fitted, 0.0);
+        te_test(&fitted, 5e-4);
+        kd_underrun_test(&fitted, 3);
+        kd_underrun_test(&fitted, 1);
+        kd_underrun_test(&fitted, 0);
+        kd_discard_test(&fitted);
+    }
+    lms_swap_test(&fallback, 1, 0.0);
+    lms_swap_test(&fallback, 0, 0.0);
+    lms_swap_test(&fallback, 1, 5e-4);
+
+    printf("%d checks, %d failures\n", checks, failures);
+    return failures ? 1 : 0;
+}
