@@ -139,7 +139,8 @@ branch metrics and ``beta`` after it.
 
 After the last real step of a read, als_frm adds padding steps until the read holds ``64 W + 32`` steps,
 where ``W`` is the number of windows holding real steps. Every step, padding included, leaves the pass
-exactly once and in order. The last 32 steps, which only serve as look-ahead, leave with zero LLRs.
+exactly once and in order. Padding steps inside a window leave with the LLRs of a normal step with zero
+branch metrics. The last 32 steps, which only serve as look-ahead, leave with zero LLRs.
 
 Window schedule
 ~~~~~~~~~~~~~~~
@@ -174,12 +175,16 @@ arrival window ``w`` arrives in cycles ``32w`` to ``32w + 32``, and its LLRs lea
      - 32w + 176
      - 32w + 208
 
-The forward unit of window ``w + 2`` writes the forward-metric store and the reorder buffer while window
-``w`` is read from them. Their address direction therefore alternates from window to window, and a read
+The forward unit of window ``w + 2`` writes the forward-metric store while the backward unit of window
+``w`` reads it, and the backward unit of window ``w + 2`` writes the reorder buffer while window ``w``
+drains from it. Their address direction therefore alternates from window to window, and a read
 always precedes the write to the same address. Step records live in one circular buffer per pass, two
 steps per word and 352 steps deep, replicated three times so that each 1R1W copy serves two readers on
-alternate cycles. An engine starts a window only when the window and its look-ahead have arrived, so
-arrival gaps delay the output and lose nothing.
+alternate cycles. Engine 0 starts its units on even cycles and engine 1 on odd cycles, and each copy
+serves the same unit type of both engines. An engine starts a window only when the window and its
+look-ahead have arrived, so arrival gaps delay the output and lose nothing. Every step's record also
+enters a record queue, because the six step-buffer readers are fully busy and the look-ahead steps of the
+last window have no LLR path.
 
 The ACS loop holds one 12-bit add and a one-hot select. Decisions come from metric differences added to
 precomputed branch-metric differences in carry-save form, in parallel with the sums.
@@ -400,6 +405,12 @@ Memories
    * - reorder buffer, per engine
      - 64 x 2 LLRs
      - flops
+   * - record queue, per pass
+     - 2 x 256 x 31 bits
+     - 1R1W RAM
+   * - warm-up results, per engine
+     - 3 x 192 bits
+     - flops
    * - step FIFO
      - 512 step records
      - 1R1W RAM
@@ -429,12 +440,12 @@ Latency budget
      - 4
    * - decisions and step forming, with the hold for the sync search
      - 7
-   * - pass 1 (schedule 176, branch metrics and LLR stage 10)
-     - 186
+   * - pass 1 (schedule 176, step buffer, branch metrics, LLR stage and output 13)
+     - 189
    * - noise predictor
      - 28
    * - pass 2
-     - 186
+     - 189
    * - scaling, packing and the output buffer
      - 7
    * - pipeline

@@ -372,7 +372,7 @@ the LLRs after a pass; the samples stay in the alignment FIFOs.
    * - 30:19
      - time stamp, the intake cycle of the step's track-1 lane modulo 4096
    * - 38:31
-     - y1 sample
+     - y1 sample used by the step, y1[k-1] (zero on the first step of a read)
    * - 46:39
      - y2 sample
 

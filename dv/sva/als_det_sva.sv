@@ -1,0 +1,258 @@
+// metric spread of one recursion unit
+module als_det_acs_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         load_i,
+    input logic         step_vld_i,
+    input logic [191:0] metric_q
+);
+
+  localparam int STATES = 16;
+  localparam int PM_W = 12;
+  localparam int SPREAD_LIMIT = 2048;
+
+  logic loaded;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) loaded <= 1'b0;
+    else if (load_i) loaded <= 1'b1;
+  end
+
+  function automatic int spread(logic [191:0] metric);
+    int low = 0;
+    int high = 0;
+    for (int s = 1; s < STATES; s++) begin
+      logic [PM_W-1:0] diff = metric[s*PM_W+:PM_W] - metric[0+:PM_W];
+      int rel = int'(signed'(diff));
+      if (rel < low) low = rel;
+      if (rel > high) high = rel;
+    end
+    return high - low;
+  endfunction
+
+  // metrics compare by the sign of their difference, exact only below 2^11
+  spread_below_half_range :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded && $past(
+      step_vld_i
+  ) |-> spread(
+      metric_q
+  ) < SPREAD_LIMIT);
+
+endmodule
+
+// forward-metric store and reorder buffer of one engine
+module als_det_engine_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       fm_wr_en,
+    input logic [5:0] fm_wr_addr,
+    input logic       fm_rd_en,
+    input logic [5:0] fm_rd_addr,
+    input logic       ro_wr_en,
+    input logic [5:0] ro_wr_addr,
+    input logic       ro_rd_en,
+    input logic [5:0] ro_rd_addr0,
+    input logic [5:0] ro_rd_addr1,
+    input logic [3:0] wr_ptr,
+    input logic [3:0] out_ptr
+);
+
+  logic [63:0] fm_pending;
+  logic [63:0] ro_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fm_pending <= '0;
+      ro_pending <= '0;
+    end else begin
+      automatic logic [63:0] fm_next = fm_pending;
+      automatic logic [63:0] ro_next = ro_pending;
+      if (fm_rd_en) fm_next[fm_rd_addr] = 1'b0;
+      if (fm_wr_en) fm_next[fm_wr_addr] = 1'b1;
+      if (ro_rd_en) begin
+        ro_next[ro_rd_addr0] = 1'b0;
+        ro_next[ro_rd_addr1] = 1'b0;
+      end
+      if (ro_wr_en) ro_next[ro_wr_addr] = 1'b1;
+      fm_pending <= fm_next;
+      ro_pending <= ro_next;
+    end
+  end
+
+  // a write may only replace an entry that has been read, or is read in the same cycle
+  fm_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fm_wr_en |-> !fm_pending[fm_wr_addr] || (fm_rd_en && fm_rd_addr == fm_wr_addr));
+
+  fm_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) fm_rd_en |-> fm_pending[fm_rd_addr]);
+
+  reorder_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ro_wr_en |-> !ro_pending[ro_wr_addr]
+      || (ro_rd_en && (ro_rd_addr0 == ro_wr_addr || ro_rd_addr1 == ro_wr_addr)));
+
+  reorder_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ro_rd_en |-> ro_pending[ro_rd_addr0] && ro_pending[ro_rd_addr1]);
+
+  descriptor_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) 4'(wr_ptr - out_ptr) <= 4'd8);
+
+endmodule
+
+// step buffer, order and completeness of the pass
+module als_det_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] step_vld_i,
+    input logic [93:0] step_i,
+    input logic [ 1:0] det_vld_o,
+    input logic [61:0] det_rec_o,
+    input logic        det_busy_o,
+    input logic [ 9:0] arr_cnt,
+    input logic        push,
+    input logic [ 9:0] push_s0,
+    input logic [ 5:0] pos,
+    input logic        eor_seen,
+    input logic [ 1:0] bu_busy,
+    input logic [11:0] bu_index,
+    input logic [ 7:0] bu_ptr,
+    input logic [ 7:0] wr_ptr,
+    input logic [ 7:0] acq_ptr,
+    input logic [ 3:0] acq_state,
+    input logic [ 7:0] desc_first,
+    input logic [ 7:0] desc_first1,
+    input logic [79:0] desc_s0,
+    input logic [79:0] desc_s01
+);
+
+  localparam int SR_SOR = 7;
+  localparam int DEPTH = 352;
+
+  // records in arrival order, each must leave once and in this order
+  logic [30:0] expected[$];
+  logic read_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected.delete();
+      read_seen <= 1'b0;
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        if (det_vld_o[l]) begin
+          if (expected.size() == 0) begin
+            $error("step leaves the pass that never entered it");
+          end else begin
+            if (det_rec_o[31*l+:31] != expected[0]) $error("step leaves out of order");
+            void'(expected.pop_front());
+          end
+        end
+      end
+      if (step_vld_i[0]) expected.push_back(step_i[30:0]);
+      if (step_vld_i[0] && step_vld_i[1]) expected.push_back(step_i[77:47]);
+      if (step_vld_i[0]) read_seen <= 1'b1;
+    end
+  end
+
+  lane1_with_lane0_out :
+  assert property (@(posedge clk) disable iff (!rst_n) det_vld_o[1] |-> det_vld_o[0]);
+
+  idle_means_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) !det_busy_o |-> expected.size() == 0);
+
+  // a read starts only after the previous one holds 64 W + 32 steps
+  read_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_vld_i[0] && step_i[SR_SOR] && read_seen |-> eor_seen && pos == 6'd32);
+
+  window_on_even_step :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !push_s0[0]);
+
+  // lowest step that an engine will still read: the oldest window not yet past its backward
+  // unit, less the forward warm-up when that has not run
+  function automatic logic [10:0] oldest(input bit engine);
+    logic [3:0] bu = engine ? bu_ptr[7:4] : bu_ptr[3:0];
+    logic [3:0] wr = engine ? wr_ptr[7:4] : wr_ptr[3:0];
+    logic [3:0] acq = engine ? acq_ptr[7:4] : acq_ptr[3:0];
+    logic [1:0] state = engine ? acq_state[3:2] : acq_state[1:0];
+    logic busy = bu_busy[engine];
+    logic [5:0] index = engine ? bu_index[11:6] : bu_index[5:0];
+    logic [3:0] slot;
+    logic [9:0] s0;
+    logic first;
+    logic fwd_pending;
+    if (busy && index < 6'd62) slot = bu - 4'd1;
+    else if (bu != wr) slot = bu;
+    else return 11'h400;
+    s0 = engine ? desc_s01[slot[2:0]*10+:10] : desc_s0[slot[2:0]*10+:10];
+    first = engine ? desc_first1[slot[2:0]] : desc_first[slot[2:0]];
+    fwd_pending = (slot == acq) && (state == 2'd0 || state == 2'd1) && !first;
+    return {1'b0, fwd_pending ? s0 - 10'd32 : s0};
+  endfunction
+
+  function automatic logic overwrites(input logic [9:0] step, input logic [10:0] low);
+    logic [9:0] distance = step - low[9:0];
+    return !low[10] && distance >= 10'(DEPTH);
+  endfunction
+
+  step_buffer_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) step_vld_i[0] |-> !overwrites(
+      arr_cnt, oldest(0)
+  ) && !overwrites(
+      arr_cnt, oldest(1)
+  ) && !(step_vld_i[1] && (overwrites(
+      arr_cnt + 10'd1, oldest(0)
+  ) || overwrites(
+      arr_cnt + 10'd1, oldest(1)
+  ))));
+
+endmodule
+
+bind als_det_unit als_det_acs_sva u_acs_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .load_i    (start_dly_q[5]),
+    .step_vld_i(bm_vld),
+    .metric_q  (u_acs.metric_q)
+);
+
+bind als_det_engine als_det_engine_sva u_engine_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .fm_wr_en   (fu_acs_vld),
+    .fm_wr_addr (fm_wr_addr),
+    .fm_rd_en   (bu_acs_vld),
+    .fm_rd_addr (fm_rd_addr),
+    .ro_wr_en   (llr_vld),
+    .ro_wr_addr (llr_tag[5:0]),
+    .ro_rd_en   (out_run && !out_zero),
+    .ro_rd_addr0(addr0),
+    .ro_rd_addr1(addr1),
+    .wr_ptr     (wr_ptr_q),
+    .out_ptr    (out_ptr_q)
+);
+
+bind als_det als_det_sva u_det_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .step_vld_i ({step_vld_i[1] && step_vld_i[0], step_vld_i[0]}),
+    .step_i     (step_i),
+    .det_vld_o  (det_vld_o),
+    .det_rec_o  (det_rec_o),
+    .det_busy_o (det_busy_o),
+    .arr_cnt    (arr_cnt_q),
+    .push       (push),
+    .push_s0    (push_s0),
+    .pos        (pos_q),
+    .eor_seen   (eor_seen_q),
+    .bu_busy    ({g_engine[1].u_engine.bu_busy, g_engine[0].u_engine.bu_busy}),
+    .bu_index   ({g_engine[1].u_engine.u_bu.index_q, g_engine[0].u_engine.u_bu.index_q}),
+    .bu_ptr     ({g_engine[1].u_engine.bu_ptr_q, g_engine[0].u_engine.bu_ptr_q}),
+    .wr_ptr     ({g_engine[1].u_engine.wr_ptr_q, g_engine[0].u_engine.wr_ptr_q}),
+    .acq_ptr    ({g_engine[1].u_engine.acq_ptr_q, g_engine[0].u_engine.acq_ptr_q}),
+    .acq_state  ({g_engine[1].u_engine.acq_state_q, g_engine[0].u_engine.acq_state_q}),
+    .desc_first (g_engine[0].u_engine.desc_first_q),
+    .desc_first1(g_engine[1].u_engine.desc_first_q),
+    .desc_s0    (g_engine[0].u_engine.desc_s0_q),
+    .desc_s01   (g_engine[1].u_engine.desc_s0_q)
+);
