@@ -236,6 +236,8 @@ module als_top (
       .csr_bank_i      (csr_bank),
       .csr_lms_en_i    (csr_lms_en),
       .csr_lms_mu_i    (csr_lms_mu),
+      .csr_tgt0_i      (csr_tgt0[15:0]),
+      .csr_tgt1_i      (csr_tgt1[15:0]),
       .csr_coef_addr_i (csr_coef_addr),
       .csr_coef_wr_i   (csr_coef_wr),
       .csr_coef_wdata_i(csr_coef_wdata),

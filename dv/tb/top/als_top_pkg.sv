@@ -1,0 +1,520 @@
+package als_top_pkg;
+
+  `include "als_model_dpi.svh"
+
+  // channel
+  import "DPI-C" function chandle als_chan_create(input int seed);
+  import "DPI-C" function void als_chan_set(
+    input chandle chan,
+    input string name,
+    input real value
+  );
+  import "DPI-C" function void als_chan_write_sector(
+    input chandle chan,
+    input int track,
+    input int preamble_bits,
+    input int unsigned sync_mark,
+    input int data_bits,
+    input int data_seed_or_pattern
+  );
+  import "DPI-C" function int als_chan_bit(
+    input chandle chan,
+    input int track,
+    input int index
+  );
+  import "DPI-C" function int als_chan_bit_count(
+    input chandle chan,
+    input int track
+  );
+  import "DPI-C" function int als_chan_sample(
+    input chandle chan,
+    input int reader,
+    input longint index
+  );
+  import "DPI-C" function real als_chan_t2_instant(
+    input chandle chan,
+    input longint j
+  );
+
+  localparam int CHAN_RANDOM = -1;
+  localparam int KIND_PRINT_LIMIT = 5;
+
+  int unsigned error_count = 0;
+  int unsigned kind_count[string];
+
+  // messages differing only in words that hold a digit are one kind, printed a few times each
+  function automatic string error_kind(string message);
+    string kind = "";
+    string word = "";
+    bit number = 0;
+    for (int index = 0; index <= message.len(); index++) begin
+      if (index == message.len() || message[index] == " ") begin
+        kind   = {kind, number ? "#" : word, " "};
+        word   = "";
+        number = 0;
+      end else begin
+        word = {word, message.substr(index, index)};
+        if (message[index] >= "0" && message[index] <= "9") number = 1;
+      end
+    end
+    return kind;
+  endfunction
+
+  function automatic void fail(string message);
+    string kind = error_kind(message);
+    error_count++;
+    if (!kind_count.exists(kind)) kind_count[kind] = 0;
+    kind_count[kind]++;
+    if (kind_count[kind] <= KIND_PRINT_LIMIT) $display("ERROR %s", message);
+    else if (kind_count[kind] == KIND_PRINT_LIMIT + 1)
+      $display("ERROR further errors of this kind not printed");
+  endfunction
+
+  // 6-bit signed llr field
+  function automatic int llr_value(int field);
+    return (field & 32) != 0 ? (field & 63) - 64 : field & 63;
+  endfunction
+
+  class rng;
+    local longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed * 64'h9E3779B97F4A7C15 + 64'h2545F4914F6CDD1D;
+      if (state == 0) state = 1;
+    endfunction
+
+    function int unsigned next();
+      state = state ^ (state >> 12);
+      state = state ^ (state << 25);
+      state = state ^ (state >> 27);
+      return 32'((state * 64'h2545F4914F6CDD1D) >> 32);
+    endfunction
+
+    function int range(int low, int high);
+      return low + int'(next() % 32'(high - low + 1));
+    endfunction
+
+    function bit chance(int permille);
+      return (next() % 1000) < 32'(permille);
+    endfunction
+  endclass
+
+  // sink ready patterns
+  typedef enum int {
+    SINK_ALWAYS,
+    SINK_RANDOM,
+    SINK_BURST
+  } sink_mode_e;
+
+  class sink;
+    sink_mode_e mode = SINK_ALWAYS;
+    int ready_permille = 700;
+    int on_min = 1;
+    int on_max = 40;
+    int off_min = 1;
+    int off_max = 40;
+    longint stall_from = -1;
+    longint stall_to = -1;
+    local rng gen;
+    local int run_left = 0;
+    local bit run_ready = 1;
+
+    function new(longint unsigned seed);
+      gen = new(seed);
+    endfunction
+
+    function bit next_ready(longint cycle);
+      bit ready = 0;
+      case (mode)
+        SINK_RANDOM: ready = gen.chance(ready_permille);
+        SINK_BURST: begin
+          if (run_left == 0) begin
+            run_ready = !run_ready;
+            run_left  = run_ready ? gen.range(on_min, on_max) : gen.range(off_min, off_max);
+          end
+          run_left--;
+          ready = run_ready;
+        end
+        default: ready = 1;
+      endcase
+      if (cycle >= stall_from && cycle < stall_to) ready = 0;
+      return ready;
+    endfunction
+  endclass
+
+  // known-data beats of one track
+  typedef struct {
+    int data;
+    bit first;
+  } kd_beat_t;
+
+  class kd_source;
+    kd_beat_t beats[$];
+    int gap_permille = 0;
+    local rng gen;
+
+    function new(longint unsigned seed);
+      gen = new(seed);
+    endfunction
+
+    function void add_sector(chandle chan, int track, int first_bit, int count);
+      for (int n = 0; n < count; n += 2) begin
+        kd_beat_t beat;
+        beat.data = als_chan_bit(chan, track, first_bit + n) |
+            (als_chan_bit(chan, track, first_bit + n + 1) << 1);
+        beat.first = n == 0;
+        beats.push_back(beat);
+      end
+    endfunction
+
+    function void skip_to_first();
+      while (beats.size() != 0 && !beats[0].first) void'(beats.pop_front());
+    endfunction
+
+    function bit offer();
+      return beats.size() != 0 && !gen.chance(gap_permille);
+    endfunction
+  endclass
+
+  // written sectors expected on one stream
+  typedef struct {
+    int first_bit;
+    int count;
+    int tolerance;
+    int read;
+  } sector_t;
+
+  class written_check;
+    int track;
+    chandle chan;
+    bit exact = 0;
+    sector_t sectors[$];
+    int position = 0;
+    longint bits = 0;
+    longint bit_errors = 0;
+    int sectors_done = 0;
+
+    function new(chandle channel, int stream_track);
+      chan  = channel;
+      track = stream_track;
+    endfunction
+
+    function void take_llr(int field);
+      int value = llr_value(field);
+      int written = 0;
+      if (sectors.size() == 0) begin
+        fail($sformatf("track %0d: llr after every expected sector", track));
+        return;
+      end
+      written = als_chan_bit(chan, track, sectors[0].first_bit + position);
+      if ((value > 0) != (written != 0)) begin
+        bit_errors++;
+        if (exact)
+          fail($sformatf(
+               "track %0d: sector %0d data bit %0d written %0d, llr %0d",
+               track,
+               sectors_done,
+               position,
+               written,
+               value
+               ));
+      end
+      bits++;
+      position++;
+    endfunction
+
+    function void take_beat(int tdata, int tkeep, bit tlast);
+      if (sectors.size() == 0) begin
+        fail($sformatf("track %0d: beat after every expected sector", track));
+        return;
+      end
+      take_llr(tdata & 63);
+      if ((tkeep & 2) != 0) take_llr((tdata >> 8) & 63);
+      if (tlast) begin
+        int difference = position - sectors[0].count;
+        if (difference > sectors[0].tolerance || difference < -sectors[0].tolerance)
+          fail($sformatf(
+               "track %0d: sector %0d ends after %0d bits, expected %0d (tolerance %0d)",
+               track,
+               sectors_done,
+               position,
+               sectors[0].count,
+               sectors[0].tolerance
+               ));
+        void'(sectors.pop_front());
+        sectors_done++;
+        position = 0;
+      end
+    endfunction
+
+    // a reset drops the sectors of the read it cuts
+    function void drop_read(int read);
+      while (sectors.size() != 0 && sectors[0].read == read) void'(sectors.pop_front());
+      position = 0;
+    endfunction
+
+    function void finish();
+      if (sectors.size() != 0 || position != 0)
+        fail($sformatf(
+             "track %0d: %0d sectors not delivered, %0d bits of an open sector",
+             track,
+             sectors.size(),
+             position
+             ));
+    endfunction
+  endclass
+
+  // output beats, observed and expected
+  typedef struct {
+    int data;
+    int keep;
+    bit last;
+    longint appear;
+    longint handshake;
+    longint previous;
+  } port_beat_t;
+
+  typedef struct {
+    int data;
+    int keep;
+    bit last;
+    longint due;
+    longint depart;
+  } model_beat_t;
+
+  class stream_check;
+    int track;
+    bit align_mode = 0;
+    port_beat_t port_beats[$];
+    model_beat_t model_beats[$];
+    bit ready_history[$];
+    longint compared = 0;
+    longint timed = 0;
+    int late_max = 0;
+    longint late_limit = 10;
+    bit late_bound = 0;
+    longint ready_window = 8;
+    written_check written;
+
+    function new(int stream_track);
+      track = stream_track;
+    endfunction
+
+    function bit ready_over(longint from, longint to);
+      if (from < 0) from = 0;
+      if (to >= longint'(ready_history.size())) return 0;
+      for (longint cycle = from; cycle <= to; cycle++) if (!ready_history[cycle]) return 0;
+      return 1;
+    endfunction
+
+    function void check_timing(port_beat_t seen, model_beat_t expected);
+      longint target = 0;
+      if (seen.appear < expected.due)
+        fail($sformatf(
+             "track %0d: beat %0d appears at %0d before its due cycle %0d",
+             track,
+             compared,
+             seen.appear,
+             expected.due
+             ));
+      target = expected.due;
+      if (track == 2 && seen.previous + 1 > target) target = seen.previous + 1;
+      if (seen.previous < target && ready_over(target - ready_window, target)) begin
+        timed++;
+        if (seen.appear != target)
+          fail($sformatf(
+               "track %0d: beat %0d appears at %0d, expected %0d (due %0d, model departure %0d)",
+               track,
+               compared,
+               seen.appear,
+               target,
+               expected.due,
+               expected.depart
+               ));
+        // the bound holds only for a sink that is always ready, since backpressure delays later beats
+        if (late_bound) begin
+          if (int'(seen.appear - expected.due) > late_max)
+            late_max = int'(seen.appear - expected.due);
+          if (track == 2 && seen.appear - expected.due > late_limit)
+            fail($sformatf(
+                 "track 2: beat %0d is %0d cycles late", compared, seen.appear - expected.due));
+        end
+      end
+    endfunction
+
+    function void compare();
+      if (align_mode) return;
+      while (port_beats.size() != 0 && model_beats.size() != 0) begin
+        port_beat_t  seen = port_beats.pop_front();
+        model_beat_t expected = model_beats.pop_front();
+        if (seen.data != expected.data || seen.keep != expected.keep || seen.last != expected.last)
+          fail($sformatf(
+               "track %0d: beat %0d data %04h keep %0d last %0d, model %04h keep %0d last %0d",
+               track,
+               compared,
+               seen.data,
+               seen.keep,
+               seen.last,
+               expected.data,
+               expected.keep,
+               expected.last
+               ));
+        check_timing(seen, expected);
+        if (written != null) written.take_beat(seen.data, seen.keep, seen.last);
+        compared++;
+      end
+    endfunction
+
+    function void finish();
+      if (align_mode) return;
+      if (port_beats.size() != 0)
+        fail($sformatf("track %0d: %0d port beats beyond the model's", track, port_beats.size()));
+      if (model_beats.size() != 0)
+        fail($sformatf(
+             "track %0d: %0d model beats never seen at the port", track, model_beats.size()));
+      if (written != null) written.finish();
+    endfunction
+  endclass
+
+  // overflow rule on one stream
+  class drop_check;
+    stream_check stream;
+    int matched[$];
+    longint drops = 0;
+    longint end_drops = 0;
+    longint end_drops_after = 0;
+    longint held = 0;
+    longint runs = 0;
+    int min_run = 24;
+
+    function new(stream_check checked);
+      stream = checked;
+    endfunction
+
+    function bit same(port_beat_t seen, model_beat_t expected);
+      return seen.data == expected.data && seen.keep == expected.keep && seen.last == expected.last;
+    endfunction
+
+    // a run ends at a tlast beat, so that a held tlast beat never pulls the next sector into its run
+    function int run_length(int seen_index, int model_index);
+      int length = 0;
+      while (seen_index + length < stream.port_beats.size() && model_index + length < stream.model_beats.size() &&
+             same(
+          stream.port_beats[seen_index+length], stream.model_beats[model_index+length]
+      )) begin
+        length++;
+        if (stream.model_beats[model_index+length-1].last) break;
+      end
+      return length;
+    endfunction
+
+    // greedy longest-run alignment that takes the first candidate reaching min_run. Inside a sector the
+    // search stops at the sector's tlast beat, because a seen sector must end with its own tlast.
+    function void align();
+      int seen_index = 0;
+      int model_index = 0;
+      bit after_last = 1;
+      matched = {};
+      for (int index = 0; index < stream.model_beats.size(); index++) matched.push_back(-1);
+      while (seen_index < stream.port_beats.size()) begin
+        int best_length = 0;
+        int best_index = -1;
+        int goal = stream.port_beats.size() - seen_index;
+        int limit = stream.model_beats.size() - 1;
+        if (goal > min_run) goal = min_run;
+        if (!after_last)
+          for (int index = model_index; index < stream.model_beats.size(); index++)
+          if (stream.model_beats[index].last) begin
+            limit = index;
+            break;
+          end
+        for (int candidate = model_index; candidate <= limit; candidate++) begin
+          int length = run_length(seen_index, candidate);
+          if (length > best_length) begin
+            best_length = length;
+            best_index  = candidate;
+          end
+          if (best_length >= goal) break;
+        end
+        if (best_length == 0 && !after_last) begin
+          fail($sformatf(
+               "track %0d: port beat %0d leaves its sector before the sector's tlast beat",
+               stream.track,
+               seen_index
+               ));
+          after_last = 1;
+          continue;
+        end
+        if (best_length == 0) begin
+          fail($sformatf(
+               "track %0d: port beat %0d (%04h) is no model beat",
+               stream.track,
+               seen_index,
+               stream.port_beats[seen_index].data
+               ));
+          seen_index++;
+          continue;
+        end
+        best_length = run_length(seen_index, best_index);
+        for (int offset = 0; offset < best_length; offset++) begin
+          matched[best_index+offset] = seen_index + offset;
+          stream.check_timing(stream.port_beats[seen_index+offset],
+                              stream.model_beats[best_index+offset]);
+          stream.compared++;
+        end
+        runs++;
+        seen_index += best_length;
+        model_index = best_index + best_length;
+        after_last  = stream.model_beats[model_index-1].last;
+      end
+    endfunction
+
+    // resume is the first cycle the sink is ready again after its stall
+    function void check_rule(longint resume);
+      int sector_start = 0;
+      bit expect_first = 0;
+      for (int index = 0; index < stream.model_beats.size(); index++) begin
+        model_beat_t expected = stream.model_beats[index];
+        if (matched[index] < 0) begin
+          drops++;
+          if (expected.last) begin
+            if (expected.due < resume) end_drops++;
+            else if (expected.due > resume + 600) end_drops_after++;
+            else
+              fail($sformatf(
+                   "track %0d: dropped sector end due at %0d too near the resume at %0d",
+                   stream.track,
+                   expected.due,
+                   resume
+                   ));
+          end
+        end else begin
+          if (expect_first && index != sector_start)
+            fail($sformatf(
+                 "track %0d: beat %0d of a sector seen after a held tlast beat",
+                 stream.track,
+                 index - sector_start
+                 ));
+          expect_first = 0;
+        end
+        if (expected.last) begin
+          bit any = 0;
+          for (int member = sector_start; member <= index; member++)
+          if (matched[member] >= 0) any = 1;
+          if (any && matched[index] < 0)
+            fail($sformatf(
+                 "track %0d: sector ending at model beat %0d seen without its tlast beat",
+                 stream.track,
+                 index
+                 ));
+          if (matched[index] >= 0 && index > sector_start && matched[index-1] < 0) begin
+            held++;
+            expect_first = 1;
+          end
+          sector_start = index + 1;
+        end
+      end
+    endfunction
+  endclass
+
+endpackage

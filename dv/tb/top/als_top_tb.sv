@@ -1,0 +1,996 @@
+module als_top_tb;
+  import als_top_pkg::*;
+
+  localparam int RESET_SYNC_CYCLES = 2;
+  localparam int PREAMBLE_BITS = 512;
+  localparam int SYNC_BITS = 32;
+  localparam int HEADER_BITS = PREAMBLE_BITS + SYNC_BITS;
+  localparam longint HEADER_SPAN = longint'(HEADER_BITS);
+  localparam int SECTOR_DATA_BITS = 36864;
+  localparam int unsigned SYNC_MARK = 32'h1ACF_FC1D;
+  // the output buffers are sized for the two-pass pipeline; with pass 1 alone the default of 590 would
+  // leave more beats waiting than a buffer holds, so the tests program a shorter latency
+  localparam longint LATENCY_ONE_PASS = 400;
+  localparam int REG_LATENCY = 'h0010;
+  longint LATENCY = LATENCY_ONE_PASS;
+  localparam longint READ_LEAD = 8;
+  localparam longint EQ_DELAY = 5;
+  localparam longint DRAIN_CYCLES = 1400;
+
+  localparam int REG_ID = 'h0000;
+  localparam int REG_CTRL = 'h0004;
+  localparam int REG_STATUS = 'h0008;
+  localparam int REG_STICKY = 'h000C;
+  localparam int REG_SATCNT1 = 'h0040;
+  localparam int REG_DROPCNT1 = 'h0050;
+  localparam int REG_DROPCNT2 = 'h0054;
+  localparam int REG_ENDCNT1 = 'h0058;
+  localparam int REG_ENDCNT2 = 'h005C;
+  localparam int BANK0_BASE = 'h1000;
+  localparam int BANK1_BASE = 'h2000;
+  localparam int CAPTURE_BASE = 'h8000;
+  localparam int unsigned CTRL_SWAP = 32'h4;
+  localparam int unsigned STICKY_OVFL1 = 32'h400;
+  localparam int unsigned STICKY_OVFL2 = 32'h800;
+
+  // ports
+  logic        clk = 0;
+  logic        rst_n = 1;
+  logic        adc_valid_i = 0;
+  logic [13:0] adc_r1_i = '0;
+  logic [13:0] adc_r2_i = '0;
+  logic        read_gate_i = 0;
+  logic        kd1_valid_i = 0;
+  logic        kd1_ready_o;
+  logic [ 1:0] kd1_data_i = '0;
+  logic        kd1_first_i = 0;
+  logic        kd2_valid_i = 0;
+  logic        kd2_ready_o;
+  logic [ 1:0] kd2_data_i = '0;
+  logic        kd2_first_i = 0;
+  logic [15:0] paddr_i = '0;
+  logic        psel_i = 0;
+  logic        penable_i = 0;
+  logic        pwrite_i = 0;
+  logic [31:0] pwdata_i = '0;
+  logic [ 3:0] pstrb_i = '0;
+  logic [ 2:0] pprot_i = '0;
+  logic        pready_o;
+  logic [31:0] prdata_o;
+  logic        pslverr_o;
+  logic        t1_tvalid_o;
+  logic        t1_tready_i = 0;
+  logic [15:0] t1_tdata_o;
+  logic [ 1:0] t1_tkeep_o;
+  logic        t1_tlast_o;
+  logic        t2_tvalid_o;
+  logic        t2_tready_i = 0;
+  logic [15:0] t2_tdata_o;
+  logic [ 1:0] t2_tkeep_o;
+  logic        t2_tlast_o;
+  logic        te_valid_o;
+  logic [ 9:0] te_data_o;
+
+  als_top dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .adc_valid_i(adc_valid_i),
+      .adc_r1_i   (adc_r1_i),
+      .adc_r2_i   (adc_r2_i),
+      .read_gate_i(read_gate_i),
+      .kd1_valid_i(kd1_valid_i),
+      .kd1_ready_o(kd1_ready_o),
+      .kd1_data_i (kd1_data_i),
+      .kd1_first_i(kd1_first_i),
+      .kd2_valid_i(kd2_valid_i),
+      .kd2_ready_o(kd2_ready_o),
+      .kd2_data_i (kd2_data_i),
+      .kd2_first_i(kd2_first_i),
+      .paddr_i    (paddr_i),
+      .psel_i     (psel_i),
+      .penable_i  (penable_i),
+      .pwrite_i   (pwrite_i),
+      .pwdata_i   (pwdata_i),
+      .pstrb_i    (pstrb_i),
+      .pprot_i    (pprot_i),
+      .pready_o   (pready_o),
+      .prdata_o   (prdata_o),
+      .pslverr_o  (pslverr_o),
+      .t1_tvalid_o(t1_tvalid_o),
+      .t1_tready_i(t1_tready_i),
+      .t1_tdata_o (t1_tdata_o),
+      .t1_tkeep_o (t1_tkeep_o),
+      .t1_tlast_o (t1_tlast_o),
+      .t2_tvalid_o(t2_tvalid_o),
+      .t2_tready_i(t2_tready_i),
+      .t2_tdata_o (t2_tdata_o),
+      .t2_tkeep_o (t2_tkeep_o),
+      .t2_tlast_o (t2_tlast_o),
+      .te_valid_o (te_valid_o),
+      .te_data_o  (te_data_o)
+  );
+
+  always #5 clk = ~clk;
+
+  // test setup
+  string test_name;
+  int seed = 0;
+  longint budget = 0;
+  string bank_file;
+  string note;
+  chandle chan;
+  chandle model;
+  rng gen;
+  sink sink1;
+  sink sink2;
+  kd_source kd1;
+  kd_source kd2;
+  written_check written1;
+  written_check written2;
+  stream_check stream1;
+  stream_check stream2;
+  drop_check drops1;
+  drop_check drops2;
+  bit check_written = 0;
+  bit overflow_test = 0;
+  longint stall_resume = -1;
+
+  // intake cycle now on the ports, -1 in reset
+  longint cycle = -1;
+  int sync_count = 0;
+  int reset_edges = 0;
+  longint ticks = 0;
+  longint cycle_base = 0;
+  int reset_read = -1;
+  longint reset_at = -1;
+  longint resets = 0;
+  longint unchecked_at_reset = 0;
+  bit finished = 0;
+
+  // read windows in channel indices
+  typedef struct {
+    longint start;
+    longint stop;
+    int read;
+  } window_t;
+  window_t windows[$];
+  longint chan_origin = 0;
+  bit chan_started = 0;
+  longint first_read_cycle = -1;
+  longint last_read_end_cycle = -1;
+  longint reads_started = 0;
+  int reads_planned = 0;
+
+  // values on the ports in this cycle
+  bit adc_valid_now = 0;
+  int r1_now[2] = '{0, 0};
+  int r2_now[2] = '{0, 0};
+  bit gate_now = 0;
+  bit gate_history[$];
+
+  // apb master
+  typedef struct {
+    bit write;
+    int addr;
+    int unsigned data;
+    bit model_check;
+  } apb_command_t;
+  typedef struct {
+    int unsigned rdata;
+    bit error;
+  } apb_result_t;
+  typedef enum int {
+    APB_IDLE,
+    APB_SETUP,
+    APB_ACCESS
+  } apb_state_e;
+  apb_command_t apb_queue[$];
+  apb_result_t apb_results[int];
+  apb_state_e apb_state = APB_IDLE;
+  apb_command_t apb_current;
+  int apb_issued = 0;
+  int apb_completed = 0;
+  int apb_waits = 0;
+  longint apb_writes = 0;
+  longint apb_reads = 0;
+
+  // port monitors
+  bit pending[1:2] = '{0, 0};
+  port_beat_t held[1:2];
+  longint handshake[1:2] = '{-1, -1};
+  int port_te[$];
+  int model_te[$];
+  longint te_compared = 0;
+  longint te_delay = -1;
+  longint kd_beats1 = 0;
+  longint kd_beats2 = 0;
+  longint slips1 = 0;
+  longint slips2 = 0;
+  longint steps = 0;
+
+  // reset checks
+  task automatic check_reset_outputs();
+    if (t1_tvalid_o !== 1'b0 || t2_tvalid_o !== 1'b0) fail("tvalid not low during reset");
+    if (kd1_ready_o !== 1'b0 || kd2_ready_o !== 1'b0) fail("known-data ready not low during reset");
+    if (pready_o !== 1'b0) fail("pready not low during reset");
+  endtask
+
+  // register map
+  function automatic bit bank_offset_mapped(int offset);
+    if (offset < 4 * 48) return 1;
+    if (offset == 'h100 || offset == 'h104) return 1;
+    if (offset >= 'h400 && offset < 'h400 + 4 * 368) return 1;
+    if (offset >= 'hA00 && offset < 'hA00 + 4 * 34) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit write_error(int addr);
+    int model_error = 0;
+    int unsigned status = 0;
+    int bank_state = 0;
+    if ((addr & 3) != 0) return 1;
+    if (addr >= CAPTURE_BASE) return 1;
+    if (addr >= BANK0_BASE && addr < BANK1_BASE + 'h1000) begin
+      if (!bank_offset_mapped(addr & 'hFFF)) return 1;
+      status = als_mdl_apb_read(model, REG_STATUS, model_error);
+      bank_state = addr < BANK1_BASE ? int'((status >> 4) & 3) : int'((status >> 6) & 3);
+      return bank_state != 0;
+    end
+    if (addr <= 'h30 || (addr >= 'h40 && addr <= 'h5C)) return 0;
+    return 1;
+  endfunction
+
+  // apb completion, after the model has taken this cycle
+  task automatic apb_complete();
+    apb_result_t result;
+    int expected_waits = 0;
+    result.rdata   = prdata_o;
+    result.error   = pslverr_o;
+    expected_waits = (!apb_current.write && apb_current.addr >= CAPTURE_BASE) ? 1 : 0;
+    if (!(apb_current.write && apb_current.addr >= CAPTURE_BASE) && apb_waits != expected_waits)
+      fail($sformatf(
+           "apb %s %04h took %0d wait states, expected %0d",
+           apb_current.write ? "write" : "read",
+           apb_current.addr,
+           apb_waits,
+           expected_waits
+           ));
+    if (apb_current.write) begin
+      bit expected_error = write_error(apb_current.addr);
+      apb_writes++;
+      if (pslverr_o !== expected_error)
+        fail($sformatf(
+             "apb write %04h pslverr %0b, expected %0b", apb_current.addr, pslverr_o, expected_error
+             ));
+      if (pslverr_o === 1'b0) als_mdl_apb_write(model, apb_current.addr, apb_current.data);
+    end else begin
+      int model_error = 0;
+      int unsigned expected = als_mdl_apb_read(model, apb_current.addr, model_error);
+      int unsigned mask = als_mdl_apb_mask(model, apb_current.addr);
+      apb_reads++;
+      if (pslverr_o === 1'b1 && prdata_o !== 32'h0)
+        fail($sformatf("apb read %04h with error returns %08h", apb_current.addr, prdata_o));
+      if (apb_current.model_check) begin
+        if (model_error >= 0 && pslverr_o !== model_error[0])
+          fail($sformatf(
+               "apb read %04h pslverr %0b, model %0d", apb_current.addr, pslverr_o, model_error));
+        if (((prdata_o ^ expected) & mask) != 0)
+          fail($sformatf(
+               "apb read %04h returns %08h, model %08h under mask %08h",
+               apb_current.addr,
+               prdata_o,
+               expected,
+               mask
+               ));
+      end
+    end
+    apb_results[apb_completed] = result;
+    apb_completed++;
+  endtask
+
+  // output stream, one track
+  task automatic watch_stream(int track, logic tvalid, logic tready, logic [15:0] tdata,
+                              logic [1:0] tkeep, logic tlast, stream_check stream);
+    if (pending[track]) begin
+      if (tvalid !== 1'b1)
+        fail($sformatf("track %0d: tvalid fell before the handshake at cycle %0d", track, cycle));
+      else if (tdata !== held[track].data[15:0] || tkeep !== held[track].keep[1:0] || tlast !== held[track].last)
+        fail($sformatf("track %0d: beat changed under backpressure at cycle %0d", track, cycle));
+    end
+    stream.ready_history.push_back(tready);
+    if (tvalid === 1'b1) begin
+      if (!pending[track]) begin
+        held[track].data = int'(tdata);
+        held[track].keep = int'(tkeep);
+        held[track].last = tlast;
+        held[track].appear = cycle;
+        held[track].previous = handshake[track];
+        if (tdata[7:6] != 0 || tdata[15:14] != 0)
+          fail($sformatf("track %0d: tdata %04h has padding bits set", track, tdata));
+        if (tdata[5:0] == 0 || tdata[5:0] == 6'h20)
+          fail($sformatf(
+               "track %0d: earlier llr %0d out of range", track, llr_value(int'(tdata[5:0]))));
+        if (tkeep == 2'b11 && (tdata[13:8] == 0 || tdata[13:8] == 6'h20))
+          fail($sformatf(
+               "track %0d: later llr %0d out of range", track, llr_value(int'(tdata[13:8]))));
+        if (tkeep != 2'b11 && !(tkeep == 2'b01 && tlast))
+          fail($sformatf("track %0d: tkeep %02b with tlast %0b", track, tkeep, tlast));
+      end
+      if (tready === 1'b1) begin
+        held[track].handshake = cycle;
+        stream.port_beats.push_back(held[track]);
+        handshake[track] = cycle;
+        pending[track]   = 0;
+      end else begin
+        pending[track] = 1;
+      end
+    end else begin
+      pending[track] = 0;
+    end
+  endtask
+
+  // timing-error word, valid for exactly the read cycles at one delay
+  task automatic watch_te();
+    bit expected_valid = 0;
+    if (te_delay < 0 && te_valid_o === 1'b1) begin
+      if (first_read_cycle < 0)
+        fail($sformatf("te_valid high at cycle %0d before any read", cycle));
+      else te_delay = cycle - first_read_cycle;
+    end
+    if (te_delay >= 0) begin
+      expected_valid = cycle - te_delay >= 0 ? gate_history[cycle-te_delay] : 1'b0;
+      if (te_valid_o !== expected_valid)
+        fail($sformatf(
+             "te_valid %0b at cycle %0d, read gate %0b at delay %0d",
+             te_valid_o,
+             cycle,
+             expected_valid,
+             te_delay
+             ));
+    end
+    if (te_valid_o === 1'b1) port_te.push_back(int'(te_data_o));
+  endtask
+
+  task automatic pop_model();
+    int te, tdata, tkeep, tlast, due, depart;
+    int rec_lo, rec_hi, llr1, llr2;
+    model_beat_t beat;
+    while (als_mdl_te_pop(model, te) != 0) model_te.push_back(te & 1023);
+    while (als_mdl_beat_pop_at(
+        model, 1, tdata, tkeep, tlast, due, depart
+    ) != 0) begin
+      beat = '{
+          data: tdata & 'hFFFF,
+          keep: tkeep & 3,
+          last: tlast[0],
+          due: longint'(due),
+          depart: longint'(depart)
+      };
+      stream1.model_beats.push_back(beat);
+    end
+    while (als_mdl_beat_pop_at(
+        model, 2, tdata, tkeep, tlast, due, depart
+    ) != 0) begin
+      beat = '{
+          data: tdata & 'hFFFF,
+          keep: tkeep & 3,
+          last: tlast[0],
+          due: longint'(due),
+          depart: longint'(depart)
+      };
+      stream2.model_beats.push_back(beat);
+    end
+    while (als_mdl_step_pop(
+        model, rec_lo, rec_hi, llr1, llr2
+    ) != 0) begin
+      steps++;
+      if ((rec_lo & 3) == 1) slips2++;
+      if ((rec_lo & 3) == 2) slips1++;
+    end
+  endtask
+
+  task automatic compare_te();
+    while (port_te.size() != 0 && model_te.size() != 0) begin
+      int seen = port_te.pop_front();
+      int expected = model_te.pop_front();
+      if (seen != expected)
+        fail($sformatf("te word %0d is %03h, model %03h", te_compared, seen, expected));
+      te_compared++;
+    end
+  endtask
+
+  // one intake cycle at the ports
+  task automatic monitor_cycle();
+    als_mdl_cycle(model, int'(adc_valid_now), r1_now[0], r1_now[1], r2_now[0], r2_now[1],
+                  int'(gate_now));
+    gate_history.push_back(gate_now);
+
+    if (psel_i && penable_i) begin
+      if (pready_o === 1'b1) apb_complete();
+      else apb_waits++;
+    end
+
+    if (kd1_valid_i && kd1_ready_o === 1'b1) begin
+      als_mdl_kd_beat(model, 1, int'(kd1_data_i), int'(kd1_first_i));
+      void'(kd1.beats.pop_front());
+      kd_beats1++;
+    end
+    if (kd2_valid_i && kd2_ready_o === 1'b1) begin
+      als_mdl_kd_beat(model, 2, int'(kd2_data_i), int'(kd2_first_i));
+      void'(kd2.beats.pop_front());
+      kd_beats2++;
+    end
+
+    watch_stream(1, t1_tvalid_o, t1_tready_i, t1_tdata_o, t1_tkeep_o, t1_tlast_o, stream1);
+    watch_stream(2, t2_tvalid_o, t2_tready_i, t2_tdata_o, t2_tkeep_o, t2_tlast_o, stream2);
+    watch_te();
+
+    pop_model();
+    compare_te();
+    stream1.compare();
+    stream2.compare();
+  endtask
+
+  // port values for the cycle now starting
+  task automatic drive_cycle();
+    longint index = 0;
+    bit gate = 0;
+
+    adc_valid_now = 0;
+    gate = 0;
+    r1_now = '{0, 0};
+    r2_now = '{0, 0};
+    if (cycle >= 0 && chan_started) begin
+      index = 2 * (ticks - chan_origin);
+      adc_valid_now = 1;
+      if (index >= 0)
+        for (int lane = 0; lane < 2; lane++) begin
+          r1_now[lane] = als_chan_sample(chan, 1, index + longint'(lane));
+          r2_now[lane] = als_chan_sample(chan, 2, index + longint'(lane));
+        end
+      while (windows.size() != 0 && index >= windows[0].stop) begin
+        void'(windows.pop_front());
+        last_read_end_cycle = cycle;
+      end
+      if (windows.size() != 0 && index >= windows[0].start) begin
+        gate = 1;
+        if (first_read_cycle < 0) first_read_cycle = cycle;
+        if (!gate_now) reads_started++;
+      end
+    end
+    gate_now = gate;
+    adc_valid_i <= adc_valid_now;
+    adc_r1_i <= {r1_now[1][6:0], r1_now[0][6:0]};
+    adc_r2_i <= {r2_now[1][6:0], r2_now[0][6:0]};
+    read_gate_i <= gate;
+
+    // apb
+    case (apb_state)
+      APB_ACCESS: begin
+        if (pready_o === 1'b1) begin
+          psel_i <= 0;
+          penable_i <= 0;
+          apb_state = APB_IDLE;
+        end
+      end
+      APB_SETUP: begin
+        penable_i <= 1;
+        apb_waits = 0;
+        apb_state = APB_ACCESS;
+      end
+      default: ;
+    endcase
+    if (apb_state == APB_IDLE && cycle >= 0 && apb_queue.size() != 0) begin
+      apb_current = apb_queue.pop_front();
+      psel_i <= 1;
+      penable_i <= 0;
+      pwrite_i <= apb_current.write;
+      paddr_i <= 16'(apb_current.addr);
+      pwdata_i <= apb_current.write ? apb_current.data : gen.next();
+      pstrb_i <= 4'(gen.next());
+      pprot_i <= 3'(gen.next());
+      apb_state = APB_SETUP;
+    end
+
+    // known data
+    if (!(kd1_valid_i && kd1_ready_o !== 1'b1) || cycle < 0) begin
+      bit offer = kd1.offer();
+      kd1_valid_i <= offer;
+      kd1_data_i  <= offer ? 2'(kd1.beats[0].data) : 2'(gen.next());
+      kd1_first_i <= offer ? kd1.beats[0].first : 1'b0;
+    end
+    if (!(kd2_valid_i && kd2_ready_o !== 1'b1) || cycle < 0) begin
+      bit offer = kd2.offer();
+      kd2_valid_i <= offer;
+      kd2_data_i  <= offer ? 2'(kd2.beats[0].data) : 2'(gen.next());
+      kd2_first_i <= offer ? kd2.beats[0].first : 1'b0;
+    end
+
+    // sinks
+    t1_tready_i <= sink1.next_ready(cycle);
+    t2_tready_i <= sink2.next_ready(cycle);
+  endtask
+
+  // reset under traffic
+  task automatic restart_after_reset();
+    resets++;
+    unchecked_at_reset += longint'(stream1.port_beats.size()) + longint'(stream2.port_beats.size());
+    stream1.port_beats.delete();
+    stream2.port_beats.delete();
+    stream1.model_beats.delete();
+    stream2.model_beats.delete();
+    stream1.ready_history.delete();
+    stream2.ready_history.delete();
+    port_te.delete();
+    model_te.delete();
+    gate_history.delete();
+    first_read_cycle = -1;
+    pending = '{0, 0};
+    handshake = '{-1, -1};
+    als_mdl_reset(model);
+    if (apb_state != APB_IDLE) fail("an apb access was cut by the reset");
+    psel_i <= 0;
+    penable_i <= 0;
+    apb_state = APB_IDLE;
+    while (windows.size() != 0 && windows[0].read <= reset_read) void'(windows.pop_front());
+    written1.drop_read(reset_read);
+    written2.drop_read(reset_read);
+    kd1.skip_to_first();
+    kd2.skip_to_first();
+    cycle = -1;
+  endtask
+
+  always @(posedge clk) begin
+    if (!finished) begin
+      if (!rst_n) begin
+        // from a random initial state the internal reset may have no falling edge to act on, so the outputs
+        // are checked from the second clock edge of the reset on
+        if (reset_edges > 0) check_reset_outputs();
+        reset_edges++;
+        sync_count = 0;
+        if (cycle >= 0) restart_after_reset();
+      end else if (sync_count < RESET_SYNC_CYCLES) begin
+        check_reset_outputs();
+        sync_count++;
+        if (sync_count == RESET_SYNC_CYCLES) begin
+          cycle = 0;
+          cycle_base = ticks + 1;
+        end
+      end else begin
+        monitor_cycle();
+        cycle++;
+        if (cycle > budget) begin
+          fail($sformatf("cycle budget of %0d cycles exceeded", budget));
+          conclude(0);
+        end
+      end
+      if (!finished) begin
+        ticks++;
+        drive_cycle();
+      end
+    end
+  end
+
+  // sector layout, identical on both tracks
+  function automatic longint sector_start(int sector, int data_bits);
+    return longint'(sector) * (HEADER_SPAN + longint'(data_bits));
+  endfunction
+
+  function automatic int track2_bits_before(int first_bit, longint stop);
+    int count = 0;
+    while (als_chan_t2_instant(
+        chan, longint'(first_bit) + longint'(count)
+    ) < real'(stop - 1))
+    count++;
+    return count;
+  endfunction
+
+  // one read from the preamble of start_sector to channel index stop
+  task automatic add_read(int start_sector, int sectors, int written_bits, longint stop,
+                          bit truncated);
+    window_t window;
+    window.start = sector_start(start_sector, written_bits) + READ_LEAD;
+    window.stop  = stop;
+    window.read  = reads_planned;
+    windows.push_back(window);
+    for (int sector = start_sector; sector < start_sector + sectors; sector++) begin
+      int first = int'(sector_start(sector, written_bits)) + HEADER_BITS;
+      bit last_one = sector == start_sector + sectors - 1;
+      sector_t expected1;
+      sector_t expected2;
+      expected1 = '{first_bit: first, count: SECTOR_DATA_BITS, tolerance: 0, read: reads_planned};
+      expected2 = expected1;
+      if (truncated && last_one) begin
+        // the bits of the last EQ_DELAY samples of a read have no equalized sample, so they are not received
+        expected1.count = int'(stop - EQ_DELAY) - first;
+        expected1.tolerance = 2;
+        expected2.count = track2_bits_before(first, stop - EQ_DELAY);
+        expected2.tolerance = 3;
+      end
+      written1.sectors.push_back(expected1);
+      written2.sectors.push_back(expected2);
+      kd1.add_sector(
+          chan, 1, first,
+          expected1.count + 64 > SECTOR_DATA_BITS ? SECTOR_DATA_BITS : expected1.count + 64);
+      kd2.add_sector(
+          chan, 2, first,
+          expected2.count + 64 > SECTOR_DATA_BITS ? SECTOR_DATA_BITS : expected2.count + 64);
+    end
+    reads_planned++;
+  endtask
+
+  task automatic write_sectors(int count, int data_bits);
+    for (int sector = 0; sector < count; sector++) begin
+      als_chan_write_sector(chan, 1, PREAMBLE_BITS, SYNC_MARK, data_bits, CHAN_RANDOM);
+      als_chan_write_sector(chan, 2, PREAMBLE_BITS, SYNC_MARK, data_bits, CHAN_RANDOM);
+    end
+  endtask
+
+  // full sectors back to back in one read, ending in the next preamble
+  task automatic plan_full_sectors(int sectors);
+    longint stop = 0;
+    write_sectors(sectors + 1, SECTOR_DATA_BITS);
+    stop = sector_start(sectors, SECTOR_DATA_BITS);
+    if (als_chan_t2_instant(chan, stop) > real'(stop))
+      stop = longint'(als_chan_t2_instant(chan, stop));
+    stop = (stop + 128) & ~longint'(1);
+    add_read(0, sectors, SECTOR_DATA_BITS, stop, 0);
+  endtask
+
+  // truncated reads separated by gap cycles with the gate low
+  task automatic plan_short_reads(int reads, int data_bits, int gap_cycles);
+    int written_bits = data_bits + 2 * gap_cycles - int'(READ_LEAD);
+    write_sectors(reads + 1, written_bits);
+    for (int read = 0; read < reads; read++)
+      add_read(read, 1, written_bits, sector_start(read, written_bits
+               ) + HEADER_SPAN + longint'(data_bits), 1);
+  endtask
+
+  // apb
+  task automatic apb_post(bit write, int addr, int unsigned data, bit model_check = 1);
+    apb_queue.push_back('{write: write, addr: addr, data: data, model_check: model_check});
+    apb_issued++;
+  endtask
+
+  task automatic apb_drain();
+    while (apb_completed < apb_issued) @(negedge clk);
+  endtask
+
+  task automatic apb_read(int addr, output int unsigned data, input bit model_check = 1);
+    int id = apb_issued;
+    apb_post(0, addr, 0, model_check);
+    while (apb_completed <= id) @(negedge clk);
+    data = apb_results[id].rdata;
+  endtask
+
+  task automatic load_bank();
+    int file = 0;
+    int offset = 0;
+    int unsigned value = 0;
+    int count = 0;
+    int unsigned status = 0;
+    file = $fopen(bank_file, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open coefficient bank %s", bank_file));
+      conclude(0);
+    end
+    while (!$feof(
+        file
+    )) begin
+      string line;
+      if ($fgets(line, file) == 0) break;
+      if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
+      if ($sscanf(line, "%h %h", offset, value) != 2) begin
+        fail($sformatf("unparsed line in %s: %s", bank_file, line));
+        continue;
+      end
+      apb_post(1, BANK1_BASE + offset, value);
+      count++;
+    end
+    $fclose(file);
+    if (count == 0) fail($sformatf("coefficient bank %s holds no entries", bank_file));
+    apb_post(1, REG_LATENCY, LATENCY[31:0]);
+    apb_post(1, REG_CTRL, CTRL_SWAP);
+    apb_drain();
+    for (int poll = 0; poll < 64; poll++) begin
+      apb_read(REG_STATUS, status);
+      if ((status & 32'hC) == 32'h4) break;
+    end
+    if ((status & 32'hC) != 32'h4)
+      fail($sformatf("bank 1 not active after the swap, status %08h", status));
+  endtask
+
+  function automatic longint cycle_of_index(longint index);
+    return chan_origin + index / 2 - cycle_base;
+  endfunction
+
+  task automatic start_channel();
+    chan_origin  = ticks + 16;
+    chan_started = 1;
+  endtask
+
+  task automatic wait_reads_done();
+    while (windows.size() != 0) @(negedge clk);
+    while (cycle < last_read_end_cycle + DRAIN_CYCLES) @(negedge clk);
+  endtask
+
+  // counters and status at the end
+  int unsigned end_sticky;
+  int unsigned end_drop1;
+  int unsigned end_drop2;
+  int unsigned end_ends1;
+  int unsigned end_ends2;
+
+  task automatic read_end_registers();
+    int unsigned value = 0;
+    apb_read(REG_STATUS, value);
+    apb_read(REG_STICKY, end_sticky, !overflow_test);
+    for (int addr = REG_SATCNT1; addr < REG_DROPCNT1; addr += 4) apb_read(addr, value);
+    apb_read(REG_DROPCNT1, end_drop1, !overflow_test);
+    apb_read(REG_DROPCNT2, end_drop2, !overflow_test);
+    apb_read(REG_ENDCNT1, end_ends1, !overflow_test);
+    apb_read(REG_ENDCNT2, end_ends2, !overflow_test);
+    if (overflow_test) begin
+      int model_error = 0;
+      int unsigned expected = als_mdl_apb_read(model, REG_STICKY, model_error);
+      int unsigned mask = als_mdl_apb_mask(model, REG_STICKY) & ~(STICKY_OVFL1 | STICKY_OVFL2);
+      if (((end_sticky ^ expected) & mask) != 0)
+        fail($sformatf("sticky %08h, model %08h under mask %08h", end_sticky, expected, mask));
+    end
+  endtask
+
+  task automatic check_drop_rule(drop_check drops, int unsigned sticky_bit, int unsigned drop_count,
+                                 int unsigned end_count);
+    drops.align();
+    drops.check_rule(stall_resume);
+    if (drops.drops == 0)
+      fail($sformatf("track %0d: the stall dropped no beat", drops.stream.track));
+    if (drops.end_drops == 0)
+      fail($sformatf("track %0d: the stall spanned no dropped sector end", drops.stream.track));
+    if (drops.held == 0)
+      fail($sformatf("track %0d: no held tlast beat was seen", drops.stream.track));
+    if (longint'(drop_count) != drops.drops)
+      fail($sformatf(
+           "track %0d: DROPCNT %0d, dropped beats %0d", drops.stream.track, drop_count, drops.drops
+           ));
+    if (longint'(end_count) != drops.end_drops)
+      fail($sformatf(
+           "track %0d: ENDCNT %0d, sector ends dropped while held %0d",
+           drops.stream.track,
+           end_count,
+           drops.end_drops
+           ));
+    if ((end_sticky & sticky_bit) == 0)
+      fail($sformatf("track %0d: sticky overflow bit clear", drops.stream.track));
+  endtask
+
+  // final comparison and summary line
+  task automatic conclude(bit complete);
+    string verdict;
+    string ber;
+    string late;
+    string extra;
+    string counts;
+    finished = 1;
+    if (complete) begin
+      als_mdl_flush(model);
+      pop_model();
+      compare_te();
+      stream1.compare();
+      stream2.compare();
+      if (port_te.size() != 0 || model_te.size() != 0)
+        fail(
+            $sformatf(
+            "te words left over: %0d at the port, %0d in the model", port_te.size(), model_te.size()
+            ));
+      stream1.finish();
+      stream2.finish();
+      if (overflow_test) begin
+        check_drop_rule(drops1, STICKY_OVFL1, end_drop1, end_ends1);
+        check_drop_rule(drops2, STICKY_OVFL2, end_drop2, end_ends2);
+      end
+      if (test_name == "zero_noise_offset" && slips1 + slips2 == 0) fail("no slip step in the run");
+      if (reset_read >= 0 && resets != 1)
+        fail($sformatf("%0d resets under traffic, expected 1", resets));
+      if (te_compared == 0) fail("no te word was compared");
+      if (stream1.compared == 0 || stream2.compared == 0) fail("a stream delivered no beat");
+      if (kd_beats1 == 0 || kd_beats2 == 0) fail("no known-data beat was accepted on a track");
+    end else begin
+      fail("test did not complete");
+    end
+    verdict = error_count == 0 ? "PASS" : "FAIL";
+    ber = check_written ? $sformatf(
+        " bits=%0d/%0d biterr=%0d/%0d ber=%.2e/%.2e",
+        written1.bits,
+        written2.bits,
+        written1.bit_errors,
+        written2.bit_errors,
+        written1.bits != 0 ? real'(written1.bit_errors) / real'(written1.bits) : 0.0,
+        written2.bits != 0 ? real'(written2.bit_errors) / real'(written2.bits) : 0.0
+    ) : " bits=unchecked";
+    late = stream1.late_bound && stream2.late_bound ?
+        $sformatf("%0d/%0d", stream1.late_max, stream2.late_max) : "unbounded";
+    extra = "";
+    if (reset_read >= 0)
+      extra = $sformatf(" reset_at=%0d unchecked_at_reset=%0d", reset_at, unchecked_at_reset);
+    if (overflow_test)
+      extra = $sformatf(
+          " dropped=%0d/%0d end_dropped=%0d/%0d held=%0d/%0d runs=%0d/%0d",
+          drops1.drops,
+          drops2.drops,
+          drops1.end_drops,
+          drops2.end_drops,
+          drops1.held,
+          drops2.held,
+          drops1.runs,
+          drops2.runs
+      );
+    counts = $sformatf(
+        "seed=%0d cycles=%0d reads=%0d beats=%0d/%0d timed=%0d/%0d late_max=%s te=%0d te_delay=%0d",
+        seed,
+        cycle,
+        reads_started,
+        stream1.compared,
+        stream2.compared,
+        stream1.timed,
+        stream2.timed,
+        late,
+        te_compared,
+        te_delay
+    );
+    $display("SUMMARY %s %s %s steps=%0d slips=%0d/%0d apb=%0d/%0d kd=%0d/%0d%s%s errors=%0d (%s)",
+             verdict, test_name, counts, steps, slips1, slips2, apb_writes, apb_reads, kd_beats1,
+             kd_beats2, ber, extra, error_count, note);
+    if (error_count != 0) $fatal(1, "%s failed with %0d errors", test_name, error_count);
+    $finish;
+  endtask
+
+  // tests
+  task automatic setup_common();
+    chan = als_chan_create(seed);
+    model = als_mdl_create();
+    gen = new(longint'(seed) * 7 + 1);
+    sink1 = new(longint'(seed) * 7 + 2);
+    sink2 = new(longint'(seed) * 7 + 3);
+    kd1 = new(longint'(seed) * 7 + 4);
+    kd2 = new(longint'(seed) * 7 + 5);
+    written1 = new(chan, 1);
+    written2 = new(chan, 2);
+    stream1 = new(1);
+    stream2 = new(2);
+    check_written = 1;
+  endtask
+
+  task automatic configure_test();
+    case (test_name)
+      "zero_noise": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 0.0);
+        plan_full_sectors(2);
+        note = "two full sectors back to back";
+      end
+      "zero_noise_offset": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        plan_full_sectors(2);
+        note = "two full sectors back to back at +2e-4";
+      end
+      "random_noise": begin
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        plan_full_sectors(1);
+        note = "one full sector, default noise at +2e-4";
+      end
+      "backpressure": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        plan_short_reads(2, 4000, 200);
+        sink1.mode = SINK_RANDOM;
+        sink1.ready_permille = 980;
+        sink2.mode = SINK_BURST;
+        sink2.on_min = 100;
+        sink2.on_max = 300;
+        sink2.off_min = 1;
+        sink2.off_max = 6;
+        kd1.gap_permille = 30;
+        kd2.gap_permille = 30;
+        note = "two reads truncated after 4000 data bits";
+      end
+      "overflow": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        plan_short_reads(4, 3000, 200);
+        overflow_test = 1;
+        check_written = 0;
+        note = "four reads truncated after 3000 data bits, written-bit check off because beats are dropped";
+      end
+      "reset_traffic": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        plan_short_reads(3, 4000, 200);
+        reset_read = 0;
+        note = "reset in the data of the first of three reads truncated after 4000 data bits";
+      end
+      "reads": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        plan_short_reads(4, 2000, 200);
+        kd1.gap_permille = 30;
+        kd2.gap_permille = 30;
+        note = "four reads truncated after 2000 data bits";
+      end
+      default: begin
+        fail($sformatf("unknown test %s", test_name));
+        conclude(0);
+      end
+    endcase
+    stream1.late_bound = sink1.mode == SINK_ALWAYS && !overflow_test;
+    stream2.late_bound = sink2.mode == SINK_ALWAYS && !overflow_test;
+    if (check_written) begin
+      written1.exact  = test_name != "random_noise";
+      written2.exact  = written1.exact;
+      stream1.written = written1;
+      stream2.written = written2;
+    end
+  endtask
+
+  // stall both sinks from the middle of the first read's delivery to the middle of the third's
+  task automatic plan_stall();
+    longint from;
+    longint to;
+    from = cycle_of_index((windows[0].start + windows[0].stop) / 2) + LATENCY;
+    to = cycle_of_index((windows[2].start + windows[2].stop) / 2) + LATENCY + 200;
+    sink1.stall_from = from;
+    sink1.stall_to = to;
+    sink2.stall_from = from;
+    sink2.stall_to = to;
+    stall_resume = to;
+    stream1.align_mode = 1;
+    stream2.align_mode = 1;
+    drops1 = new(stream1);
+    drops2 = new(stream2);
+  endtask
+
+  initial begin
+    static int unsigned value = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "zero_noise";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("budget=%d", budget)) budget = 100000;
+    if (!$value$plusargs("bank=%s", bank_file)) bank_file = "dv/tests/cases/bank_default.txt";
+    if (!$value$plusargs("latency=%d", LATENCY)) LATENCY = LATENCY_ONE_PASS;
+    setup_common();
+    configure_test();
+
+    // reset, asserted and released between edges
+    $assertoff(0, dut);
+    #2 rst_n = 0;
+    @(posedge clk);
+
+    // from a random initial state the synchronized reset may have no falling edge, so the bound checkers
+    // start after the first clock edge of the reset, like the output checks above
+    @(negedge clk);
+    $asserton(0, dut);
+    repeat (gen.range(2, 9)) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+
+    // an access in the first cycle after reset
+    apb_read(REG_ID, value);
+    load_bank();
+    start_channel();
+    if (overflow_test) plan_stall();
+    if (reset_read >= 0) begin
+      reset_at = cycle_of_index((windows[0].start + windows[0].stop) / 2) + LATENCY;
+      while (cycle < reset_at) @(posedge clk);
+      #2 rst_n = 0;
+      repeat (gen.range(2, 6)) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1;
+      apb_read(REG_ID, value);
+      load_bank();
+    end
+    wait_reads_done();
+    read_end_registers();
+    conclude(1);
+  end
+
+endmodule

@@ -1,0 +1,55 @@
+TOP_BUILD := $(BUILD)/top
+TOP_TESTS := dv/tests/top_tests.txt
+TOP_TB_SRC := dv/tb/top/als_top_pkg.sv dv/tb/top/als_top_tb.sv
+TOP_MODEL_C := $(filter-out dv/model/test_% dv/model/run_% dv/model/%_test.c,$(wildcard dv/model/*.c))
+TOP_MODEL_O := $(patsubst dv/model/%.c,$(TOP_BUILD)/model/%.o,$(TOP_MODEL_C))
+TOP_BIN := $(TOP_BUILD)/obj/Vals_top_tb
+TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -O2 -j 0 \
+	--top-module als_top_tb -Idv/model -CFLAGS -O2 -LDFLAGS -lm
+
+.PHONY: test-top test-top-one
+
+$(TOP_BUILD)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
+	@mkdir -p $(@D)
+	$(CC) -std=c99 -D_DEFAULT_SOURCE -O2 -Idv/model -c -o $@ $<
+
+$(TOP_BUILD)/libals_top_model.a: $(TOP_MODEL_O)
+	rm -f $@
+	ar rcs $@ $^
+
+# the model is compiled as c and linked as a library because verilator compiles listed .c files as c++
+$(TOP_BIN): $(TOP_TB_SRC) $(TOP_BUILD)/libals_top_model.a $(RTL_F) $(SVA_F) dv/model/als_model_dpi.svh \
+            $(wildcard rtl/*/*.v rtl/*/*.f rtl/include/*.vh dv/sva/*.sv)
+	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/obj -f $(RTL_F) -f $(SVA_F) $(TOP_TB_SRC) \
+	  $(abspath $(TOP_BUILD)/libals_top_model.a) -o Vals_top_tb
+
+# one test from the list, from a random initial state drawn from its seed
+define TOP_RUN
+	start=$$(date +%s); \
+	if $(TOP_BIN) +test=$$name +seed=$$seed +budget=$$budget +verilator+rand+reset+2 +verilator+seed+$$seed \
+	     > $(TOP_BUILD)/$$name.log 2>&1 && grep -q "^SUMMARY PASS $$name " $(TOP_BUILD)/$$name.log; then \
+	  result=PASS; else result=FAIL; fi; \
+	grep "^SUMMARY" $(TOP_BUILD)/$$name.log || grep -m 3 "%Error\|%Fatal" $(TOP_BUILD)/$$name.log; \
+	echo "$$result $$name seed=$$seed budget=$$budget time=$$(( $$(date +%s) - start ))s log=$(TOP_BUILD)/$$name.log"
+endef
+
+test-top: $(TOP_BIN)
+	@total=0; failed=0; known=0; \
+	while read -r name seed budget rest; do \
+	  case "$$name" in ''|\#*) continue ;; esac; \
+	  total=$$((total + 1)); \
+	  $(TOP_RUN); \
+	  if [ $$result != PASS ]; then \
+	    if grep -qx "top $$name" <(sed -e 's/[[:space:]]*#.*$$//' dv/tests/known_failures.txt); then \
+	      echo "KNOWN FAIL top $$name"; known=$$((known + 1)); else failed=$$((failed + 1)); fi; \
+	  fi; \
+	done < $(TOP_TESTS); \
+	echo "test-top: $$((total - failed - known)) of $$total passed, $$known known failures"; \
+	[ $$total -gt 0 ] && [ $$failed -eq 0 ]
+
+test-top-one: $(TOP_BIN)
+	@line=$$(awk -v t="$(TEST)" '$$1 == t' $(TOP_TESTS)); \
+	if [ -z "$$line" ]; then echo "test $(TEST) is not in $(TOP_TESTS)"; exit 1; fi; \
+	set -- $$line; name=$$1; seed=$$2; budget=$$3; \
+	$(TOP_RUN); \
+	[ $$result = PASS ]
