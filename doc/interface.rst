@@ -91,7 +91,7 @@ Ports
    * - t1_tdata_o
      - out
      - 16
-     - earlier LLR in bits 5:0, later LLR in bits 13:8, other bits zero
+     - earlier LLR in bits 5:0, later LLR in bits 13:8, other bits zero, and bits 13:8 zero when tkeep is 01
    * - t1_tkeep_o
      - out
      - 2
@@ -127,11 +127,14 @@ beat from data bit 0. A read is expected to start in a preamble.
 Fixed latency
 -------------
 
-Track-1 data bit ``i`` is sampled in intake cycle ``c(i)``, the cycle in which its sample is on
-``adc_r1_i``. Each beat is due ``LATENCY`` cycles after the intake cycle of its later bit. A track-1 beat
+Intake cycles are counted from 0, which is the cycle sampled at the third rising edge of ``clk`` after
+``rst_n`` rises. The stamp of a track-1 bit is the intake cycle of the ADC sample that completes its
+equalized sample. The equalizer's main taps are taps 5 and 6, so a bit is written five samples before
+that sample, and a truncated sector ends with the bit written five samples before the read gate falls.
+Track-1 data bit ``i`` is stamped with intake cycle ``c(i)``. Each beat is due ``LATENCY`` cycles after the intake cycle of its later bit. A track-1 beat
 appears on the port exactly at its due time when the sink is ready. A track-2 bit's intake cycle is that of
 its partner track-1 bit, or of the next track-1 bit for a slip bit, and a track-2 beat appears at the later
-of its due time and one cycle after the previous track-2 beat. Within the read-length limit of the
+of its due time and one cycle after the previous track-2 beat was accepted. Within the read-length limit of the
 architecture manual, a track-2 beat is at most 10 cycles late at +5x10^-4.
 
 Register map
@@ -232,12 +235,12 @@ write one to set.
      - DROPCNT1, DROPCNT2
      - WC
      - 0
-     - [15:0] beats dropped by the overflow rule, saturating
+     - [15:0] beats the sink never receives because of the overflow rule, saturating
    * - 0x0058, 0x005C
      - ENDCNT1, ENDCNT2
      - WC
      - 0
-     - [15:0] sector ends dropped while a held tlast beat waited, saturating
+     - [15:0] sector ends that arrived while a held tlast beat waited, saturating
    * - 0x1000 to 0x1FFF
      - BANK0
      - RW
