@@ -22,7 +22,7 @@ module als_det (
   localparam integer REC_DEPTH = 256;
   localparam [5:0] GAP_MAX = 6'd63;
 
-  function [7:0] word_next;
+  function automatic [7:0] word_next;
     input [7:0] word;
     begin
       word_next = (word == 8'd175) ? 8'd0 : word + 8'd1;

@@ -24,7 +24,7 @@ module als_det_acs #(
   reg [ALS_STATES*ALS_PM_W-1:0] metric_q;
 
   // state whose metric feeds candidate i of state n
-  function [3:0] source_state;
+  function automatic [3:0] source_state;
     input bwd;
     input [1:0] kind;
     input [3:0] n;
@@ -47,7 +47,7 @@ module als_det_acs #(
   endfunction
 
   // sign of (m_j + bm_j) - (m_i + bm_i) from one carry-save row and one carry chain
-  function less;
+  function automatic less;
     input [ALS_PM_W-1:0] metric_j;
     input [ALS_PM_W-1:0] metric_i;
     input [DIFF_W-1:0] bm_diff;

@@ -324,7 +324,7 @@ module als_det_bm #(
   reg [BRANCHES*ALS_BM_W-1:0] s6_cand_q;
   reg [ALS_STATES*6*DIFF_W-1:0] s6_diff_q;
 
-  function [5:0] branch_index;
+  function automatic [5:0] branch_index;
     input bwd;
     input [1:0] kind;
     input [3:0] n;

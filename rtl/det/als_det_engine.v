@@ -48,7 +48,7 @@ module als_det_engine #(
   localparam [1:0] ACQ_WAIT = 2'd2;
   localparam [1:0] ACQ_BWD = 2'd3;
 
-  function [7:0] word_add;
+  function automatic [7:0] word_add;
     input [7:0] word;
     input [7:0] offset;
     reg [8:0] total;

@@ -39,7 +39,7 @@ module als_det_unit #(
   localparam integer TAG_W = JOB_W + 7;
   localparam [7:0] WORD_LAST = 8'd175;
 
-  function [7:0] word_step;
+  function automatic [7:0] word_step;
     input [7:0] word;
     input bwd;
     begin
