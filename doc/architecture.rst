@@ -202,14 +202,13 @@ interpolated ones:
    y1[k] = sat8((sum_i c11[i] x1[k-i] + sum_i c21[i] x2[k-i] + 64) >>> 7)
    y2[j] = sat8((sum_i c12[i] r1'[j-i] + sum_i c22[i] r2'[j-i] + 128) >>> 8)
 
-for ``i = 0..11``. The raw history before a read holds zeros. The track-2 sample history is cleared at the
-start of each read. The coefficients in use for intake cycle ``c`` are those of the bank that cycle's samples carry.
+for ``i = 0..11``. Both sample histories are cleared at the start of each read. The coefficients in use for intake cycle ``c`` are those of the bank that cycle's samples carry.
 
 LMS
 ~~~
 
 LMS runs when ``LMS_EN`` is set, on the normal step of the lane-1 track-1 bit ``k = 2c + 1`` of intake
-cycles with ``(c - c0) mod 4 = 0``. Both bits of that step must be data bits, and in known-data mode the
+cycles with ``(c - c0) mod 4 = 0`` and ``c - c0 >= 16``. Both bits of that step must be data bits, and in known-data mode the
 known bits of ``a[k-2..k]`` and ``b[j-2..j]`` must be valid. als_frm forms the errors from the decided
 bits (early decisions, or known bits in known-data mode) with the branch-metric expected value:
 ``e1 = sat9(y1[k-1] - e1x)`` and ``e2 = sat9(y2[j] - e2x)``, where ``e1x`` and ``e2x`` are the rounded
@@ -223,7 +222,8 @@ with ``e = e1`` and ``x = x1[k-1-i]`` or ``x2[k-1-i]`` for F11 and F21, and ``e 
 ``x = r1'[j-i]`` or ``r2'[j-i]`` for F12 and F22, and ``r = 2^(MU-1)`` (zero for ``MU = 0``). The
 rounding term keeps the taps from drifting upward. Taps 5 and 6 of F11 and of F22 are never adapted. They
 fix the equalizer delay, so that LMS and the timing loops cannot drift against each other. The update
-takes effect for intake cycle ``c + 16`` and later.
+takes effect for intake cycle ``c + 16`` and later. LMS_EN is sampled when the error is formed, so errors
+already formed are applied after it is cleared.
 
 Track-1 timing error
 ~~~~~~~~~~~~~~~~~~~~
@@ -235,8 +235,9 @@ Track-1 timing error
 
 where ``A^`` are the early decisions of track 1, with ``A^[-1] = A^[-2] = -1`` and ``y1[-1] = 0`` at the
 start of a read. The decisions are shaped by the track's own target because with bare signs the detector
-has a mean of ``-g1`` per sample. A positive word means the samples are late. ``te_valid_o`` is high for exactly the cycles of a read,
-at a fixed delay.
+has a mean of ``-g1`` per sample. A positive word means the samples are late. The word of intake cycle
+``c`` is on ``te_data_o`` in cycle ``c + 18``, and ``te_valid_o`` is high for exactly the cycles of a read
+at that delay.
 
 Timing loop (als_itr)
 ---------------------

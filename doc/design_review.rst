@@ -2,7 +2,8 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan. A second
-reading of the plan added five cases (N1 to N5). Each row gives the failing case, its severity, the fix now
+reading of the plan added five cases (N1 to N5), and the double-precision twin of the algorithm found N6
+and N7. Each row gives the failing case, its severity, the fix now
 in the architecture manual, and the test or run that covers it. A test named here as planned has not been
 written yet.
 
@@ -127,3 +128,17 @@ written yet.
      - After an underrun the rest of the sector's known bits are invalid and the stream is discarded up to
        the next first-of-sector flag.
      - planned: underrun in mid-sector with known-data LMS
+   * - N6
+     - The step former takes each step's kind and phase bin from the track-1 lane at the FIR input, but the
+       equalized samples decide bits written five samples earlier, so for five steps after each slip the
+       detector pairs the bits one track-2 bit apart in its cross-track terms.
+     - minor
+     - none yet; the pairing stream must be delayed by the equalizer delay, with a short queue for the
+       track-2 samples. Listed as a known issue.
+     - the twin showed no BER change with the fitted cross taps of 3; no test yet
+   * - N7
+     - The Mueller-Muller detectors used bare sign decisions, which give a mean of minus the second target
+       tap per sample, so the track-2 loop never locked with the fitted target.
+     - serious
+     - Tracking and the track-1 timing error use decisions shaped by the own target.
+     - ``test-model`` lock check on the fitted bank at 0 and +/-5x10^-4; the twin's ``twin-loop``

@@ -43,6 +43,7 @@ localparam integer ALS_FRM_LMS_LAT = 6;
 localparam integer ALS_FRM_TED_LAT = 4;
 localparam integer ALS_LMS_DLY = 16;
 localparam integer ALS_LMS_PERIOD = 4;
+localparam integer ALS_TE_LAT = 18;
 
 // step record
 localparam integer ALS_STAMP_W = 12;
