@@ -1,0 +1,150 @@
+module als_itr_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] itr_kind_o,
+    input logic [ 7:0] itr_bin_o,
+    input logic [23:0] itr_r1_o,
+    input logic [23:0] itr_r2_o,
+    input logic        itr_rd_o,
+    input logic        itr_sor_o,
+    input logic        rd_s4,
+    input logic [ 3:0] kind_s4,
+    input logic [ 2:0] count_s4,
+    input logic [ 3:0] pick_s4,
+    input logic [83:0] pos_s4,
+    input logic [ 7:0] bin_s5
+);
+
+  localparam int TAU_W = 28;
+  localparam int FRAC = 24;
+  localparam int ONE = 1 << FRAC;
+  localparam int EIGHTH = ONE >> 3;
+  localparam int SLIP_GAP = 64;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  function automatic int lane_samples(logic [1:0] kind);
+    return kind == 2'd0 ? 1 : (kind == 2'd1 ? 2 : 0);
+  endfunction
+
+  function automatic int pos_of(logic [83:0] pos, int index);
+    logic [TAU_W-1:0] field;
+    field = pos[index*TAU_W+:TAU_W];
+    return int'(signed'({{(32 - TAU_W) {field[TAU_W-1]}}, field}));
+  endfunction
+
+  // phase of the normal sample of each lane, from its position
+  int tau_lane[2];
+  logic [7:0] bin_expect;
+  logic normal_lane[2];
+  logic [2:0] window_ok;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      int t;
+      int b;
+      t = lane * ONE - pos_of(pos_s4, int'(pick_s4[2*lane+:2]) > 2 ? 2 : int'(pick_s4[2*lane+:2]));
+      tau_lane[lane] = t;
+      normal_lane[lane] = rd_s4 && kind_s4[2*lane+:2] != 2'd2;
+      b = t >>> (FRAC - 4);
+      bin_expect[4*lane+:4] = !normal_lane[lane] ? 4'd0 : (b < 0 ? 4'd0 : (b > 15 ? 4'd15 : 4'(b)));
+    end
+    for (int i = 0; i < 3; i++) begin
+      int f;
+      f = pos_of(pos_s4, i) >>> FRAC;
+      window_ok[i] = i >= int'(count_s4) || (f >= -3 && f <= 1);
+    end
+  end
+
+  // slip spacing in track-1 bits, counted from the start of each read
+  int   bit_index;
+  int   last_slip;
+  int   base;
+  int   last;
+  int   slip_bit;
+  logic slip_now;
+
+  always_comb begin
+    slip_now = itr_rd_o && (itr_kind_o[1:0] != 2'd0 || itr_kind_o[3:2] != 2'd0);
+    base = itr_sor_o ? 0 : bit_index;
+    last = itr_sor_o ? -SLIP_GAP : last_slip;
+    slip_bit = base + (itr_kind_o[1:0] != 2'd0 ? 0 : 1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bit_index <= 0;
+      last_slip <= -SLIP_GAP;
+    end else if (itr_rd_o) begin
+      bit_index <= base + 2;
+      last_slip <= slip_now ? slip_bit : last;
+    end
+  end
+
+  a_slip_spacing :
+  assert property (slip_now |-> slip_bit - last >= SLIP_GAP);
+
+  a_one_slip_per_cycle :
+  assert property (itr_rd_o |-> itr_kind_o[1:0] == 2'd0 || itr_kind_o[3:2] == 2'd0);
+
+  a_kind_code :
+  assert property (itr_kind_o[1:0] != 2'd3 && itr_kind_o[3:2] != 2'd3);
+
+  a_count_matches_kinds :
+  assert property (rd_s4 |-> int'(count_s4) == lane_samples(
+      kind_s4[1:0]
+  ) + lane_samples(
+      kind_s4[3:2]
+  ));
+
+  a_count_range :
+  assert property (rd_s4 |-> count_s4 >= 3'd1 && count_s4 <= 3'd3);
+
+  a_idle_quiet :
+  assert property (!itr_rd_o |-> itr_kind_o == 4'd0 && itr_bin_o == 8'd0 && itr_r1_o == 24'd0 && itr_r2_o == 24'd0);
+
+  a_sor_in_read :
+  assert property (itr_sor_o |-> itr_rd_o);
+
+  // hysteresis band and phase bins
+  a_band_lane0 :
+  assert property (normal_lane[0] |-> tau_lane[0] >= -EIGHTH && tau_lane[0] < ONE + EIGHTH);
+
+  a_band_lane1 :
+  assert property (normal_lane[1] |-> tau_lane[1] >= -EIGHTH && tau_lane[1] < ONE + EIGHTH);
+
+  a_bin :
+  assert property (rd_s4 |=> bin_s5 == $past(bin_expect));
+
+  a_window :
+  assert property (rd_s4 |-> &window_ok);
+
+  c_slip2 :
+  cover property (itr_rd_o && (itr_kind_o[1:0] == 2'd1 || itr_kind_o[3:2] == 2'd1));
+
+  c_slip1 :
+  cover property (itr_rd_o && (itr_kind_o[1:0] == 2'd2 || itr_kind_o[3:2] == 2'd2));
+
+  c_three_samples :
+  cover property (rd_s4 && count_s4 == 3'd3);
+
+endmodule
+
+bind als_itr als_itr_sva u_als_itr_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .itr_kind_o(itr_kind_o),
+    .itr_bin_o (itr_bin_o),
+    .itr_r1_o  (itr_r1_o),
+    .itr_r2_o  (itr_r2_o),
+    .itr_rd_o  (itr_rd_o),
+    .itr_sor_o (itr_sor_o),
+    .rd_s4     (rd_s4),
+    .kind_s4   (kind_s4),
+    .count_s4  (count_s4),
+    .pick_s4   (pick_s4),
+    .pos_s4    (pos_s4),
+    .bin_s5    (bin_pipe[0])
+);

@@ -1,0 +1,639 @@
+module als_itr_tb;
+
+  `include "als_model_dpi.svh"
+
+  // cycles from an intake's samples on the unit port to its outputs and to its tracking error
+  localparam int LAT = 6;
+  localparam int TED_LAT = 14;
+  localparam int ERROR_PRINT_LIMIT = 30;
+  localparam real PI = 3.14159265358979;
+
+  // sample and error sources
+  typedef enum int {
+    SRC_RANDOM,
+    SRC_SINE,
+    SRC_FULL_SCALE
+  } sample_src_e;
+
+  typedef enum int {
+    TED_ZERO,
+    TED_RANDOM,
+    TED_CLOSED,
+    TED_PULSE
+  } ted_src_e;
+
+  typedef struct {
+    string       name;
+    int          seed;
+    int          acq_kp;
+    int          acq_ki;
+    int          trk_kp;
+    int          trk_ki;
+    int          acq_len;
+    int unsigned preeq;
+    int          lock_thr;
+    sample_src_e samples;
+    real         offset;
+    real         amplitude;
+    ted_src_e    ted;
+    int          ted_span;
+    int          outlier_per_mille;
+    int          vld_drop_per_mille;
+    int          read_min;
+    int          read_max;
+    int          gap_min;
+    int          gap_max;
+    int          cycles;
+    int          reset_at;
+    int          want_slip2;
+    int          want_slip1;
+    int          want_lock;
+  } case_t;
+
+  logic        clk;
+  logic        rst_n;
+  logic [13:0] eq_x1;
+  logic [13:0] eq_x2;
+  logic        eq_xrd;
+  logic        eq_xsor;
+  logic        eq_xbank;
+  logic [ 3:0] acq_kp;
+  logic [ 3:0] acq_ki;
+  logic [ 3:0] trk_kp;
+  logic [ 3:0] trk_ki;
+  logic [ 9:0] acq_len;
+  logic [23:0] preeq;
+  logic [ 7:0] lock_thr;
+  logic        ted_vld;
+  logic [10:0] ted;
+  logic [ 3:0] itr_kind;
+  logic [ 7:0] itr_bin;
+  logic [23:0] itr_r1;
+  logic [23:0] itr_r2;
+  logic        itr_rd;
+  logic        itr_sor;
+  logic        itr_bank;
+  logic        itr_lock;
+
+  als_itr u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .eq_x1_i       (eq_x1),
+      .eq_x2_i       (eq_x2),
+      .eq_xrd_i      (eq_xrd),
+      .eq_xsor_i     (eq_xsor),
+      .eq_xbank_i    (eq_xbank),
+      .csr_acq_kp_i  (acq_kp),
+      .csr_acq_ki_i  (acq_ki),
+      .csr_trk_kp_i  (trk_kp),
+      .csr_trk_ki_i  (trk_ki),
+      .csr_acq_len_i (acq_len),
+      .csr_preeq_i   (preeq),
+      .csr_lock_thr_i(lock_thr),
+      .frm_ted_vld_i (ted_vld),
+      .frm_ted_i     (ted),
+      .itr_kind_o    (itr_kind),
+      .itr_bin_o     (itr_bin),
+      .itr_r1_o      (itr_r1),
+      .itr_r2_o      (itr_r2),
+      .itr_rd_o      (itr_rd),
+      .itr_sor_o     (itr_sor),
+      .itr_bank_o    (itr_bank),
+      .itr_lock_o    (itr_lock)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // seeded generator, the same on every simulator
+  longint unsigned rng_state;
+
+  function automatic int unsigned rng_next();
+    rng_state = rng_state * 64'd6364136223846793005 + 64'd1442695040888963407;
+    return int'(rng_state >> 33);
+  endfunction
+
+  function automatic int rng_range(int low, int high);
+    return low + int'(rng_next() % (high - low + 1));
+  endfunction
+
+  function automatic real rng_unit();
+    return real'(rng_next()) / 2147483648.0;
+  endfunction
+
+  // stimulus of one case, per intake cycle
+  int s_rd[];
+  int s_sor[];
+  int s_bank[];
+  int s_x1[][2];
+  int s_x2[][2];
+  int s_ted[];
+  int s_tedv[];
+
+  // expected outputs per intake cycle
+  int e_kind[];
+  int e_bin[];
+  int e_n[];
+  int e_r1[][3];
+  int e_r2[][3];
+  int e_lock[];
+
+  int unsigned total_errors;
+  int unsigned total_cycles;
+  int unsigned total_samples;
+  int unsigned total_slip2;
+  int unsigned total_slip1;
+  int unsigned total_reads;
+
+  function automatic void fail(string message);
+    total_errors++;
+    if (total_errors <= ERROR_PRINT_LIMIT) $display("ERROR %s", message);
+    else if (total_errors == ERROR_PRINT_LIMIT + 1) $display("ERROR further errors not printed");
+  endfunction
+
+  function automatic int clamp_adc(int value);
+    return value > 63 ? 63 : (value < -64 ? -64 : value);
+  endfunction
+
+  function automatic int wrap_sample(int value);
+    return value & 127;
+  endfunction
+
+  // read gate pattern, samples and expected values from the model
+  function automatic void build_case(case_t tc);
+    int n = tc.cycles;
+    int c = 0;
+    chandle model;
+    int kind;
+    int bin;
+    int count;
+    int r1[3];
+    int r2[3];
+    int lock;
+    real phase1;
+    real phase2;
+    real true_phase;
+    int bank;
+    int pulse_sign;
+
+    s_rd = new[n];
+    s_sor = new[n];
+    s_bank = new[n];
+    s_x1 = new[n];
+    s_x2 = new[n];
+    s_ted = new[n];
+    s_tedv = new[n];
+    e_kind = new[n];
+    e_bin = new[n];
+    e_n = new[n];
+    e_r1 = new[n];
+    e_r2 = new[n];
+    e_lock = new[n];
+
+    rng_state = longint'(tc.seed) * 64'd2654435761 + 64'd12345;
+    bank = 0;
+    while (c < n) begin
+      int len = rng_range(tc.read_min, tc.read_max);
+      int gap = rng_range(tc.gap_min, tc.gap_max);
+      if (c > 0 && gap == 0) gap = 1;
+      bank = rng_range(0, 1);
+      for (int i = 0; i < gap && c < n; i++, c++) begin
+        s_rd[c]   = 0;
+        s_sor[c]  = 0;
+        s_bank[c] = bank;
+      end
+      for (int i = 0; i < len && c < n; i++, c++) begin
+        s_rd[c]   = 1;
+        s_sor[c]  = int'(i == 0);
+        s_bank[c] = bank;
+      end
+    end
+
+    // reader streams, zero outside reads as the intake delivers them
+    phase1 = rng_unit() * 4.0;
+    phase2 = rng_unit() * 4.0;
+    for (c = 0; c < n; c++) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        int  v1;
+        int  v2;
+        real k = real'(2 * c + lane);
+        case (tc.samples)
+          SRC_SINE: begin
+            v1 = clamp_adc(
+                $rtoi(
+                    $floor(tc.amplitude * $sin(2.0 * PI * (k + phase1) / 4.0) + 0.5)
+                ) + rng_range(
+                    -2, 2)
+            );
+            v2 = clamp_adc(
+                $rtoi(
+                    $floor(
+                        tc.amplitude * $sin(2.0 * PI * (k * (1.0 + tc.offset) + phase2) / 4.0) + 0.5
+                    )
+                ) + rng_range(
+                    -2, 2)
+            );
+          end
+          SRC_FULL_SCALE: begin
+            v1 = rng_range(0, 3) == 0 ? rng_range(-64, 63) : (rng_range(0, 1) != 0 ? 63 : -64);
+            v2 = rng_range(0, 3) == 0 ? rng_range(-64, 63) : (rng_range(0, 1) != 0 ? 63 : -64);
+          end
+          default: begin
+            v1 = rng_range(-64, 63);
+            v2 = rng_range(-64, 63);
+          end
+        endcase
+        s_x1[c][lane] = s_rd[c] != 0 ? v1 : 0;
+        s_x2[c][lane] = s_rd[c] != 0 ? v2 : 0;
+      end
+    end
+
+    // model run; the tracking error may depend on the model's own phase, as a real detector's would
+    model = als_mdl_itr_create();
+    als_mdl_itr_config(model, tc.acq_kp, tc.acq_ki, tc.trk_kp, tc.trk_ki, tc.acq_len, tc.preeq,
+                       tc.lock_thr);
+    true_phase = 0.5;
+    pulse_sign = -1;
+    for (c = 0; c <= n; c++) begin
+      int rd = c < n ? s_rd[c] : 0;
+      int x1_0 = c < n ? s_x1[c][0] : 0;
+      int x1_1 = c < n ? s_x1[c][1] : 0;
+      int x2_0 = c < n ? s_x2[c][0] : 0;
+      int x2_1 = c < n ? s_x2[c][1] : 0;
+      int err = 0;
+      int vld = 0;
+
+      if (c < n) begin
+        if (s_sor[c] != 0) begin
+          true_phase = 0.5 + (rng_unit() - 0.5) * 0.5;
+          pulse_sign = -pulse_sign;
+        end
+        case (tc.ted)
+          TED_RANDOM: err = rng_range(-tc.ted_span, tc.ted_span);
+          TED_CLOSED: begin
+            real diff = true_phase - real'(als_mdl_itr_tau(model)) / 16777216.0;
+            diff = diff - $floor(diff + 0.5);
+            err  = $rtoi($floor(diff * real'(tc.ted_span) + 0.5)) + rng_range(-3, 3);
+          end
+          TED_PULSE: err = s_sor[c] != 0 ? pulse_sign * tc.ted_span : 0;
+          default: err = 0;
+        endcase
+        if (rng_range(0, 999) < tc.outlier_per_mille) err = rng_range(0, 1) != 0 ? 400 : -400;
+        err = err > 1023 ? 1023 : (err < -1024 ? -1024 : err);
+        vld = int'(rd != 0 && rng_range(0, 999) >= tc.vld_drop_per_mille);
+        if (rd != 0) true_phase = true_phase + 2.0 * tc.offset;
+        s_ted[c]  = err;
+        s_tedv[c] = vld;
+      end
+
+      als_mdl_itr_cycle(model, rd, wrap_sample(x1_0), wrap_sample(x1_1), wrap_sample(x2_0),
+                        wrap_sample(x2_1), err & 2047, vld, kind, bin, count, r1, r2, lock);
+      if (c < n) e_lock[c] = lock;
+      if (c > 0) begin
+        e_kind[c-1] = kind;
+        e_bin[c-1]  = bin;
+        e_n[c-1]    = count;
+        for (int i = 0; i < 3; i++) begin
+          e_r1[c-1][i] = r1[i];
+          e_r2[c-1][i] = r2[i];
+        end
+      end
+    end
+    als_mdl_itr_free(model);
+  endfunction
+
+  function automatic int field8(logic [23:0] bus, int lane);
+    logic [7:0] v = bus[8*lane+:8];
+    return int'(signed'(v));
+  endfunction
+
+  // one case on the unit, reset first
+  task automatic run_case(case_t tc);
+    int n = tc.cycles;
+    int errors_before = total_errors;
+    int slip2 = 0;
+    int slip1 = 0;
+    int locks = 0;
+    int samples = 0;
+    int reads = 0;
+    int last_checked;
+
+    build_case(tc);
+
+    acq_kp   = 4'(tc.acq_kp);
+    acq_ki   = 4'(tc.acq_ki);
+    trk_kp   = 4'(tc.trk_kp);
+    trk_ki   = 4'(tc.trk_ki);
+    acq_len  = 10'(tc.acq_len);
+    preeq    = tc.preeq[23:0];
+    lock_thr = 8'(tc.lock_thr);
+    eq_x1    = '0;
+    eq_x2    = '0;
+    eq_xrd   = 1'b0;
+    eq_xsor  = 1'b0;
+    eq_xbank = 1'b0;
+    ted      = '0;
+    ted_vld  = 1'b0;
+    rst_n    = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    last_checked = tc.reset_at >= 0 ? tc.reset_at - LAT - 1 : n - 1;
+    // the first intake is on the port in the first cycle after the reset release
+    for (int t = 0; t < n + LAT + 4; t++) begin
+      int c;
+
+      if (tc.reset_at >= 0 && t >= tc.reset_at) begin
+        rst_n = 1'b0;
+        if (t > tc.reset_at && (itr_rd !== 1'b0 || itr_kind !== 4'd0 || itr_lock !== 1'b0))
+          fail($sformatf("%s t=%0d outputs active in reset", tc.name, t));
+        eq_xrd  = 1'b0;
+        eq_xsor = 1'b0;
+        @(negedge clk);
+        continue;
+      end
+
+      // outputs of intake t - 6
+      c = t - LAT;
+      if (c >= 0 && c <= last_checked) begin
+        int rd = s_rd[c];
+        if (itr_rd !== 1'(rd) || itr_sor !== 1'(s_sor[c]) || (rd != 0 && itr_bank !== 1'(s_bank[c])))
+          fail($sformatf(
+               "%s c=%0d flags rd=%0b sor=%0b bank=%0b expected %0d %0d %0d",
+               tc.name,
+               c,
+               itr_rd,
+               itr_sor,
+               itr_bank,
+               rd,
+               s_sor[c],
+               s_bank[c]
+               ));
+        if (int'(itr_kind) != e_kind[c] || int'(itr_bin) != e_bin[c])
+          fail($sformatf(
+               "%s c=%0d kind %h bin %h expected %h %h",
+               tc.name,
+               c,
+               itr_kind,
+               itr_bin,
+               e_kind[c],
+               e_bin[c]
+               ));
+        for (int i = 0; i < 3; i++) begin
+          if (field8(itr_r1, i) != e_r1[c][i] || field8(itr_r2, i) != e_r2[c][i])
+            fail($sformatf(
+                 "%s c=%0d lane %0d r1 %0d r2 %0d expected %0d %0d (n=%0d)",
+                 tc.name,
+                 c,
+                 i,
+                 field8(
+                     itr_r1, i
+                 ),
+                 field8(
+                     itr_r2, i
+                 ),
+                 e_r1[c][i],
+                 e_r2[c][i],
+                 e_n[c]
+                 ));
+        end
+        if (int'(itr_lock) != e_lock[c])
+          fail($sformatf("%s c=%0d lock %0b expected %0d", tc.name, c, itr_lock, e_lock[c]));
+        samples += e_n[c];
+        if ((e_kind[c] & 3) == 1 || (e_kind[c] >> 2) == 1) slip2++;
+        if ((e_kind[c] & 3) == 2 || (e_kind[c] >> 2) == 2) slip1++;
+        if (itr_lock && (c == 0 || e_lock[c-1] == 0)) locks++;
+        if (s_sor[c] != 0) reads++;
+      end
+
+      // intake t on the sample port, tracking error of intake t - 14
+      c = t;
+      if (c >= 0 && c < n) begin
+        eq_x1    = {7'(s_x1[c][1]), 7'(s_x1[c][0])};
+        eq_x2    = {7'(s_x2[c][1]), 7'(s_x2[c][0])};
+        eq_xrd   = 1'(s_rd[c]);
+        eq_xsor  = 1'(s_sor[c]);
+        eq_xbank = 1'(s_bank[c]);
+      end else begin
+        eq_x1   = '0;
+        eq_x2   = '0;
+        eq_xrd  = 1'b0;
+        eq_xsor = 1'b0;
+      end
+      c = t - TED_LAT;
+      if (c >= 0 && c < n) begin
+        ted     = 11'(s_ted[c]);
+        ted_vld = 1'(s_tedv[c]);
+      end else begin
+        ted     = '0;
+        ted_vld = 1'b0;
+      end
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+
+    if (tc.want_slip2 != 0 && slip2 == 0) fail($sformatf("%s saw no track-2 slip", tc.name));
+    if (tc.want_slip1 != 0 && slip1 == 0) fail($sformatf("%s saw no track-1 slip", tc.name));
+    if (tc.want_lock != 0 && locks == 0) fail($sformatf("%s never locked", tc.name));
+    total_cycles += n;
+    total_samples += samples;
+    total_slip2 += slip2;
+    total_slip1 += slip1;
+    total_reads += reads;
+    $display(
+        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d errors=%0d",
+        total_errors == errors_before ? "PASS" : "FAIL", tc.name, n, reads, samples, slip2, slip1,
+        locks, total_errors - errors_before);
+  endtask
+
+  function automatic case_t base_case(string name, int seed);
+    case_t tc;
+    tc.name = name;
+    tc.seed = seed;
+    tc.acq_kp = 11;
+    tc.acq_ki = 5;
+    tc.trk_kp = 10;
+    tc.trk_ki = 3;
+    tc.acq_len = 200;
+    tc.preeq = 32'h0000_4000;
+    tc.lock_thr = 48;
+    tc.samples = SRC_RANDOM;
+    tc.offset = 0.0;
+    tc.amplitude = 40.0;
+    tc.ted = TED_ZERO;
+    tc.ted_span = 0;
+    tc.outlier_per_mille = 0;
+    tc.vld_drop_per_mille = 0;
+    tc.read_min = 2000;
+    tc.read_max = 3000;
+    tc.gap_min = 1;
+    tc.gap_max = 5;
+    tc.cycles = 6000;
+    tc.reset_at = -1;
+    tc.want_slip2 = 0;
+    tc.want_slip1 = 0;
+    tc.want_lock = 0;
+    return tc;
+  endfunction
+
+  // every case runs once per round with its own seed
+  function automatic bit selected(case_t tc, string only);
+    return only == "" || only == tc.name;
+  endfunction
+
+  initial begin
+    case_t tc;
+    string only;
+    int rounds;
+    int seed;
+
+    total_errors = 0;
+    if (!$value$plusargs("case=%s", only)) only = "";
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
+
+    for (int round = 0; round < rounds; round++) begin
+      seed = 1000 * round;
+
+      // acquisition on a preamble-like tone with a frequency ramp, both signs
+      tc = base_case("acq_tone_fast", seed + 1);
+      tc.samples = SRC_SINE;
+      tc.offset = 3.0e-3;
+      tc.acq_len = 1023;
+      tc.want_slip2 = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      tc = base_case("acq_tone_slow", seed + 2);
+      tc.samples = SRC_SINE;
+      tc.offset = -3.0e-3;
+      tc.acq_len = 1023;
+      tc.want_slip1 = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      tc = base_case("acq_tone_preeq", seed + 3);
+      tc.samples = SRC_SINE;
+      tc.offset = 1.5e-3;
+      tc.acq_len = 1023;
+      tc.preeq = 32'h00F0_3A10;
+      if (selected(tc, only)) run_case(tc);
+
+      // acquisition on random samples, gains low enough to keep slips apart
+      tc = base_case("acq_random", seed + 4);
+      tc.acq_kp = 7;
+      tc.acq_ki = 1;
+      tc.acq_len = 1023;
+      tc.read_min = 300;
+      tc.read_max = 1500;
+      if (selected(tc, only)) run_case(tc);
+
+      // tracking from a closed synthetic detector, both offset signs
+      tc = base_case("trk_closed_fast", seed + 5);
+      tc.ted = TED_CLOSED;
+      tc.ted_span = 256;
+      tc.offset = 4.0e-3;
+      tc.acq_len = 40;
+      tc.acq_kp = 6;
+      tc.acq_ki = 0;
+      tc.outlier_per_mille = 2;
+      tc.vld_drop_per_mille = 20;
+      tc.want_slip2 = 1;
+      tc.want_lock = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      tc = base_case("trk_closed_slow", seed + 6);
+      tc.ted = TED_CLOSED;
+      tc.ted_span = 256;
+      tc.offset = -4.0e-3;
+      tc.acq_len = 40;
+      tc.acq_kp = 6;
+      tc.acq_ki = 0;
+      tc.outlier_per_mille = 2;
+      tc.vld_drop_per_mille = 20;
+      tc.want_slip1 = 1;
+      tc.want_lock = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // open-loop random tracking errors, no acquisition at all
+      tc = base_case("trk_random", seed + 7);
+      tc.ted = TED_RANDOM;
+      tc.ted_span = 40;
+      tc.acq_len = 0;
+      tc.outlier_per_mille = 5;
+      tc.vld_drop_per_mille = 100;
+      tc.lock_thr = 40;
+      tc.read_min = 200;
+      tc.read_max = 1200;
+      tc.want_lock = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // short reads with errors in flight across the read boundaries
+      tc = base_case("short_reads", seed + 8);
+      tc.ted = TED_RANDOM;
+      tc.ted_span = 30;
+      tc.acq_len = 6;
+      tc.acq_kp = 8;
+      tc.acq_ki = 2;
+      tc.preeq = 32'h00E0_4818;
+      tc.read_min = 1;
+      tc.read_max = 40;
+      tc.gap_min = 1;
+      tc.gap_max = 3;
+      tc.cycles = 4000;
+      if (selected(tc, only)) run_case(tc);
+
+      // full-scale samples for the interpolator saturation
+      tc = base_case("full_scale", seed + 9);
+      tc.samples = SRC_FULL_SCALE;
+      tc.acq_kp = 6;
+      tc.acq_ki = 0;
+      tc.acq_len = 1023;
+      tc.read_min = 500;
+      tc.read_max = 1000;
+      if (selected(tc, only)) run_case(tc);
+
+      // One error of 64 with both tracking shifts at 10 sets w to exactly 2^-8 bit, so tau lands
+      // exactly on the slip thresholds and on every bin and fraction edge.
+      tc = base_case("exact_edges", seed + 12);
+      tc.ted = TED_PULSE;
+      tc.ted_span = 64;
+      tc.acq_len = 0;
+      tc.trk_kp = 10;
+      tc.trk_ki = 10;
+      tc.lock_thr = 64;
+      tc.read_min = 1200;
+      tc.read_max = 1200;
+      tc.want_slip2 = 1;
+      tc.want_slip1 = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // reset in the middle of a read, then a fresh unit
+      tc = base_case("reset_mid_read", seed + 10);
+      tc.samples = SRC_SINE;
+      tc.offset = 2.0e-3;
+      tc.read_min = 3000;
+      tc.read_max = 3000;
+      tc.gap_min = 4;
+      tc.gap_max = 4;
+      tc.cycles = 2000;
+      tc.reset_at = 1500;
+      if (selected(tc, only)) run_case(tc);
+
+      tc = base_case("after_reset", seed + 11);
+      tc.samples = SRC_SINE;
+      tc.offset = -2.0e-3;
+      tc.read_min = 1500;
+      tc.read_max = 2500;
+      tc.gap_min = 0;
+      tc.gap_max = 0;
+      tc.cycles = 3000;
+      if (selected(tc, only)) run_case(tc);
+
+    end
+
+    $display("SUMMARY itr cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d errors=%0d",
+             total_cycles, total_reads, total_samples, total_slip2, total_slip1, total_errors);
+    if (total_errors != 0 || total_cycles == 0) $fatal(1, "test-itr FAILED");
+    $display("test-itr PASSED");
+    $finish;
+  end
+
+endmodule

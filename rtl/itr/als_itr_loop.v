@@ -1,0 +1,147 @@
+module als_itr_loop (
+    input wire clk,
+    input wire rst_n,
+
+    input wire eq_xrd_i,
+    input wire eq_xsor_i,
+
+    input wire [3:0] csr_acq_kp_i,
+    input wire [3:0] csr_acq_ki_i,
+    input wire [3:0] csr_trk_kp_i,
+    input wire [3:0] csr_trk_ki_i,
+    input wire [9:0] csr_acq_len_i,
+    input wire [7:0] csr_lock_thr_i,
+
+    input wire        frm_ted_vld_i,
+    input wire [10:0] frm_ted_i,
+    input wire [10:0] ted_acq_s10_i,
+
+    output reg  [27:0] itr_w_s2_o,
+    output wire        itr_lock_s3_o
+);
+
+  `include "als_defs.vh"
+
+  localparam integer AGE_W = 12;
+  localparam integer TERM_W = ALS_TED_W + 15;
+  localparam integer INT_W = 20;
+  localparam integer SUM_W = TERM_W + 1;
+  localparam [AGE_W-1:0] AGE_MAX = {1'b0, {(AGE_W - 1) {1'b1}}};
+  localparam [AGE_W-1:0] AGE_TWO = 2;
+  localparam [AGE_W-1:0] AGE_THREE = 3;
+  localparam [AGE_W-1:0] ACQ_DLY = ALS_LOOP_DLY_ACQ[AGE_W-1:0];
+  localparam [AGE_W-1:0] TRK_DLY = ALS_LOOP_DLY_TRK[AGE_W-1:0];
+  localparam signed [SUM_W-1:0] INT_MAX = (1 <<< (INT_W - 1)) - 1;
+  localparam signed [SUM_W-1:0] INT_MIN = -(1 <<< (INT_W - 1));
+  localparam [5:0] LOCK_RUN = 6'd32;
+
+  // read age of the last intake seen on the port, plus three
+  reg  [AGE_W-1:0] ahead_q;
+  wire [AGE_W-1:0] age_port = eq_xsor_i ? {AGE_W{1'b0}} : ahead_q - AGE_TWO;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= AGE_THREE;
+    end else if (eq_xrd_i) begin
+      if (eq_xsor_i) begin
+        ahead_q <= AGE_THREE;
+      end else if (ahead_q != AGE_MAX) begin
+        ahead_q <= ahead_q + 1'b1;
+      end
+    end
+  end
+
+  // The flags of intake p reach the port only at p+2, so the error for intake p is chosen from the
+  // age of intake p-2 plus two. The guess can be wrong only in the first two cycles of a read, whose
+  // loop words are forced to zero later, here for the integrator and in als_itr_nco for w.
+  wire [AGE_W-1:0] acq_len = {{(AGE_W - 10) {1'b0}}, csr_acq_len_i};
+  wire [AGE_W-1:0] age_ahead = eq_xsor_i ? AGE_TWO : ahead_q;
+  wire acq_apply = eq_xrd_i && age_ahead >= ACQ_DLY && age_ahead < acq_len + ACQ_DLY;
+  wire trk_apply = eq_xrd_i && frm_ted_vld_i && age_ahead >= acq_len + TRK_DLY;
+
+  // error and gains of the cycle
+  wire [ALS_TED_W-1:0] err = acq_apply ? ted_acq_s10_i : (trk_apply ? frm_ted_i : {ALS_TED_W{1'b0}});
+  wire [3:0] kp = acq_apply ? csr_acq_kp_i : csr_trk_kp_i;
+  wire [3:0] ki = acq_apply ? csr_acq_ki_i : csr_trk_ki_i;
+  wire signed [TERM_W-1:0] err_wide = {{(TERM_W - ALS_TED_W) {err[ALS_TED_W-1]}}, err};
+
+  reg signed [TERM_W-1:0] prop_s1;
+  reg signed [TERM_W-1:0] intg_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prop_s1 <= {TERM_W{1'b0}};
+      intg_s1 <= {TERM_W{1'b0}};
+    end else begin
+      prop_s1 <= err_wide <<< kp;
+      intg_s1 <= err_wide <<< ki;
+    end
+  end
+
+  // integrator and loop word
+  // A read start on the port zeroes the integrator of the cycle after it, the first one that can
+  // still be corrected.
+  reg signed [INT_W-1:0] int_q;
+  wire signed [SUM_W-1:0] int_use = eq_xsor_i ? {SUM_W{1'b0}} : {{(SUM_W - INT_W) {int_q[INT_W-1]}}, int_q};
+  wire signed [SUM_W-1:0] int_sum = int_use + {intg_s1[TERM_W-1], intg_s1};
+  wire signed [SUM_W-1:0] w_sum = int_use + {prop_s1[TERM_W-1], prop_s1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_q      <= {INT_W{1'b0}};
+      itr_w_s2_o <= {ALS_TAU_W{1'b0}};
+    end else begin
+      if (int_sum > INT_MAX) begin
+        int_q <= INT_MAX[INT_W-1:0];
+      end else if (int_sum < INT_MIN) begin
+        int_q <= INT_MIN[INT_W-1:0];
+      end else begin
+        int_q <= int_sum[INT_W-1:0];
+      end
+      itr_w_s2_o <= {{(ALS_TAU_W - SUM_W) {w_sum[SUM_W-1]}}, w_sum};
+    end
+  end
+
+  // lock, judged two cycles late on the exact read age
+  reg [ALS_TED_W-1:0] ted_s1;
+  reg [ALS_TED_W-1:0] ted_s2;
+  reg                 ted_vld_s1;
+  reg                 ted_vld_s2;
+  reg [          5:0] run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted_s1     <= {ALS_TED_W{1'b0}};
+      ted_s2     <= {ALS_TED_W{1'b0}};
+      ted_vld_s1 <= 1'b0;
+      ted_vld_s2 <= 1'b0;
+    end else begin
+      ted_s1     <= frm_ted_i;
+      ted_s2     <= ted_s1;
+      ted_vld_s1 <= frm_ted_vld_i;
+      ted_vld_s2 <= ted_vld_s1;
+    end
+  end
+
+  wire signed [ALS_TED_W:0] ted_value = {ted_s2[ALS_TED_W-1], ted_s2};
+  wire signed [ALS_TED_W:0] lock_thr = {{(ALS_TED_W - 7) {1'b0}}, csr_lock_thr_i};
+  wire lock_count = eq_xrd_i && ted_vld_s2 && age_port >= acq_len + TRK_DLY;
+  wire lock_inside = ted_value <= lock_thr && ted_value >= -lock_thr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 6'd0;
+    end else if (eq_xrd_i && eq_xsor_i) begin
+      run_q <= 6'd0;
+    end else if (lock_count) begin
+      if (!lock_inside) begin
+        run_q <= 6'd0;
+      end else if (run_q != LOCK_RUN) begin
+        run_q <= run_q + 1'b1;
+      end
+    end
+  end
+
+  assign itr_lock_s3_o = run_q == LOCK_RUN;
+
+endmodule
