@@ -288,9 +288,11 @@ The error of cycle ``c`` is applied in cycle ``c + 10`` if ``c`` was an acquisit
    I(m + 1) = sat20(I(m) + ea(m) << ACQ_KI + et(m) << TRK_KI)
    w(m)     = I(m) + P(m)
 
-Errors applied after the read has ended are dropped. The loop is locked (``T2_LOCK``) in tracking once 32
-consecutive tracking errors lie within plus or minus ``LOCK_THR``, and loses lock on the first error
-outside. Slips of either sign must be at least 64 track-1 bits apart. A bound checker asserts this.
+An error is applied only within the read that produced it. The loop is locked (``T2_LOCK``) in tracking
+once 32 consecutive tracking errors lie within plus or minus ``LOCK_THR``, and loses lock on the first
+error outside. T2_LOCK is updated when a tracking error is applied, is cleared at the first cycle of a read
+and holds after the read ends. The accumulator arithmetic is exact while ``|w|`` stays below 1/4 bit,
+which the default gains keep with a wide margin for the errors of a locked loop. Slips of either sign must be at least 64 track-1 bits apart. A bound checker asserts this.
 
 Framing and steps (als_frm)
 ---------------------------

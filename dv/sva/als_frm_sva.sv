@@ -1,0 +1,266 @@
+module als_frm_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        eq_rd_i,
+    input logic [ 3:0] eq_kind_i,
+    input logic        kd1_valid_i,
+    input logic        kd1_ready_o,
+    input logic [ 1:0] kd1_data_i,
+    input logic        kd1_first_i,
+    input logic        kd2_valid_i,
+    input logic        kd2_ready_o,
+    input logic [ 1:0] kd2_data_i,
+    input logic        kd2_first_i,
+    input logic [ 6:0] kd1_level,
+    input logic [ 6:0] kd2_level,
+    input logic        accept_s2,
+    input logic [ 2:0] step_num_s2,
+    input logic [ 9:0] held_q,
+    input logic        frm_overrun_o,
+    input logic [ 9:0] step_wr_ptr,
+    input logic [ 9:0] step_rd_ptr,
+    input logic [ 3:0] step_queue_wr,
+    input logic [ 3:0] step_queue_rd,
+    input logic [ 1:0] step_fly_num,
+    input logic [ 1:0] frm_step_vld_o,
+    input logic [93:0] frm_step_o,
+    input logic [ 1:0] det_vld_i,
+    input logic [ 1:0] al1_head_vld,
+    input logic [ 9:0] al1_wr_ptr,
+    input logic [ 9:0] al1_rd_ptr,
+    input logic [ 3:0] al1_queue_wr,
+    input logic [ 3:0] al1_queue_rd,
+    input logic [ 1:0] al1_fly_num
+);
+
+  localparam int SR_W = 47;
+  localparam int FIFO_DEPTH = 512;
+  localparam int FILL_LIMIT = FIFO_DEPTH - 3;
+  localparam int KD_BITS = 64;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // occupancy of both fifos, ram plus returning reads plus queue
+  int step_fill;
+  int al1_fill;
+  int al1_push;
+  always_comb begin
+    step_fill = int'(10'(step_wr_ptr - step_rd_ptr)) + int'(step_fly_num) +
+        int'(4'(step_queue_wr - step_queue_rd));
+    al1_fill = int'(10'(al1_wr_ptr - al1_rd_ptr)) + int'(al1_fly_num) +
+        int'(4'(al1_queue_wr - al1_queue_rd));
+    al1_push = int'(frm_step_vld_o[0]) + int'(frm_step_vld_o[1]);
+  end
+
+  // step forming and the step fifo
+  a_kind_legal :
+  assert property (eq_rd_i |-> eq_kind_i[1:0] != 2'd3 && eq_kind_i[3:2] != 2'd3);
+
+  a_three_steps_max :
+  assert property (eq_rd_i |-> !(eq_kind_i[1:0] == 2'd1 && eq_kind_i[3:2] == 2'd1));
+
+  a_formed_max :
+  assert property (accept_s2 |-> step_num_s2 <= 3 && step_num_s2 >= 2);
+
+  a_held_bound :
+  assert property (int'(held_q) <= FIFO_DEPTH);
+
+  a_step_fifo_bound :
+  assert property (step_fill <= int'(held_q));
+
+  a_overrun_when_full :
+  assert property (accept_s2 && int'(held_q) + int'(step_num_s2) > FILL_LIMIT |=> frm_overrun_o);
+
+  a_overrun_only_when_full :
+  assert property (frm_overrun_o |-> $past(
+      accept_s2 && int'(held_q) + int'(step_num_s2) > FILL_LIMIT
+  ));
+
+  // issue lanes
+  a_step_lane_order :
+  assert property (frm_step_vld_o[1] |-> frm_step_vld_o[0]);
+
+  // first alignment fifo
+  a_det_lane_order :
+  assert property (det_vld_i[1] |-> det_vld_i[0]);
+
+  a_al1_no_underflow :
+  assert property ((det_vld_i & ~al1_head_vld) == 2'b00);
+
+  a_al1_no_overflow :
+  assert property (al1_fill + al1_push <= FIFO_DEPTH);
+
+  // known-data handshakes
+  a_kd1_hold :
+  assert property (kd1_valid_i && !kd1_ready_o |=> kd1_valid_i && $stable(
+      {kd1_data_i, kd1_first_i}
+  ));
+
+  a_kd2_hold :
+  assert property (kd2_valid_i && !kd2_ready_o |=> kd2_valid_i && $stable(
+      {kd2_data_i, kd2_first_i}
+  ));
+
+  a_kd1_level :
+  assert property (int'(kd1_level) <= KD_BITS);
+
+  a_kd2_level :
+  assert property (int'(kd2_level) <= KD_BITS);
+
+  a_kd_ready_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !kd1_ready_o && !kd2_ready_o);
+
+  // issued stream: stamps within a read and the padding count
+  logic [11:0] last_stamp;
+  logic in_read;
+  logic in_pad;
+  int real_count;
+  int pad_count;
+  int pad_expect;
+
+  logic [11:0] stamp_next;
+  logic in_read_next;
+  logic in_pad_next;
+  int real_next;
+  int pad_next;
+  int expect_next;
+  logic pad_orphan;
+  logic pad_stamp_bad;
+  logic pad_excess;
+  logic pad_short;
+  logic read_reopened;
+  logic step_outside;
+  logic stamp_backward;
+
+  always_comb begin
+    logic [1:0] kind;
+    logic [11:0] stamp;
+    logic sor;
+    logic eor;
+    stamp_next = last_stamp;
+    in_read_next = in_read;
+    in_pad_next = in_pad;
+    real_next = real_count;
+    pad_next = pad_count;
+    expect_next = pad_expect;
+    pad_orphan = 1'b0;
+    pad_stamp_bad = 1'b0;
+    pad_excess = 1'b0;
+    pad_short = 1'b0;
+    read_reopened = 1'b0;
+    step_outside = 1'b0;
+    stamp_backward = 1'b0;
+    for (int lane = 0; lane < 2; lane++) begin
+      kind  = frm_step_o[lane*SR_W+:2];
+      sor   = frm_step_o[lane*SR_W+7];
+      eor   = frm_step_o[lane*SR_W+8];
+      stamp = frm_step_o[lane*SR_W+19+:12];
+      if (frm_step_vld_o[lane]) begin
+        if (kind == 2'd3) begin
+          pad_orphan |= !in_pad_next;
+          pad_stamp_bad |= stamp != stamp_next;
+          pad_next++;
+          pad_excess |= pad_next > expect_next;
+        end else begin
+          if (in_pad_next) begin
+            pad_short |= pad_next != expect_next;
+            in_pad_next = 1'b0;
+          end
+          if (sor) begin
+            read_reopened |= in_read_next;
+            in_read_next = 1'b1;
+            real_next = 0;
+          end else begin
+            step_outside |= !in_read_next;
+            stamp_backward |= 12'(stamp - stamp_next) > 12'd1;
+          end
+          stamp_next = stamp;
+          real_next++;
+          if (eor) begin
+            in_read_next = 1'b0;
+            in_pad_next = 1'b1;
+            pad_next = 0;
+            expect_next = (real_next % 64 == 0) ? 32 : 96 - real_next % 64;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_stamp <= '0;
+      in_read <= 1'b0;
+      in_pad <= 1'b0;
+      real_count <= 0;
+      pad_count <= 0;
+      pad_expect <= 0;
+    end else begin
+      last_stamp <= stamp_next;
+      in_read <= in_read_next;
+      in_pad <= in_pad_next;
+      real_count <= real_next;
+      pad_count <= pad_next;
+      pad_expect <= expect_next;
+    end
+  end
+
+  a_pad_after_end :
+  assert property (!pad_orphan);
+
+  a_pad_stamp :
+  assert property (!pad_stamp_bad);
+
+  a_pad_count_max :
+  assert property (!pad_excess);
+
+  a_pad_count :
+  assert property (!pad_short);
+
+  a_read_closed :
+  assert property (!read_reopened);
+
+  a_step_in_read :
+  assert property (!step_outside);
+
+  a_stamp_order :
+  assert property (!stamp_backward);
+
+endmodule
+
+bind als_frm als_frm_sva u_als_frm_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .eq_rd_i       (eq_rd_i),
+    .eq_kind_i     (eq_kind_i),
+    .kd1_valid_i   (kd1_valid_i),
+    .kd1_ready_o   (kd1_ready_o),
+    .kd1_data_i    (kd1_data_i),
+    .kd1_first_i   (kd1_first_i),
+    .kd2_valid_i   (kd2_valid_i),
+    .kd2_ready_o   (kd2_ready_o),
+    .kd2_data_i    (kd2_data_i),
+    .kd2_first_i   (kd2_first_i),
+    .kd1_level     (u_kd1.level_q),
+    .kd2_level     (u_kd2.level_q),
+    .accept_s2     (accept_s2),
+    .step_num_s2   (step_num_s2),
+    .held_q        (held_q),
+    .frm_overrun_o (frm_overrun_o),
+    .step_wr_ptr   (u_step.u_fifo.wr_ptr_q),
+    .step_rd_ptr   (u_step.u_fifo.rd_ptr_q),
+    .step_queue_wr (u_step.u_fifo.queue_wr_q),
+    .step_queue_rd (u_step.u_fifo.queue_rd_q),
+    .step_fly_num  (u_step.u_fifo.fly_num_q),
+    .frm_step_vld_o(frm_step_vld_o),
+    .frm_step_o    (frm_step_o),
+    .det_vld_i     (det_vld_i),
+    .al1_head_vld  (al1_head_vld),
+    .al1_wr_ptr    (u_align1.wr_ptr_q),
+    .al1_rd_ptr    (u_align1.rd_ptr_q),
+    .al1_queue_wr  (u_align1.queue_wr_q),
+    .al1_queue_rd  (u_align1.queue_rd_q),
+    .al1_fly_num   (u_align1.fly_num_q)
+);

@@ -1,0 +1,167 @@
+module als_frm_kd #(
+    parameter integer LANES = 2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire       kd_valid_i,
+    input  wire [1:0] kd_data_i,
+    input  wire       kd_first_i,
+    output wire       kd_ready_o,
+
+    input wire [LANES-1:0] dat_s3_i,
+    input wire [LANES-1:0] first_s3_i,
+    input wire             miss_s3_i,
+    input wire             trunc_s3_i,
+
+    output reg [LANES-1:0] kb_s4_o,
+    output reg [LANES-1:0] kv_s4_o,
+    output reg             under_o
+);
+
+  `include "als_defs.vh"
+
+  localparam integer BEATS = ALS_KD_FIFO_BITS / 2;
+  localparam integer BEAT_AW = 5;
+  localparam integer BIT_AW = BEAT_AW + 1;
+  localparam [BIT_AW:0] LEVEL_MAX = ALS_KD_FIFO_BITS[BIT_AW:0] - 7'd2;
+
+  integer i;
+  integer u;
+
+  reg alive_q;
+  reg [ALS_KD_FIFO_BITS-1:0] bits_q;
+  reg [BEATS-1:0] heads_q;
+  reg [BEAT_AW:0] wr_beat_q;
+  reg [BIT_AW:0] rd_bit_q;
+  reg live_q;
+  reg discard_q;
+  reg skip_q;
+
+  // fill level in bits, kept as its own counter
+  reg [BIT_AW:0] level_q;
+  assign kd_ready_o = alive_q && level_q <= LEVEL_MAX;
+  wire push = kd_valid_i && kd_ready_o;
+
+  // head bits, pointer and level for every amount taken, all from registers
+  reg [BIT_AW:0] rd_next[0:3];
+  reg [BIT_AW:0] level_next[0:3];
+  reg [BIT_AW-1:0] pos;
+  reg [2:0] cand_bit;
+  reg [2:0] cand_head;
+  reg [2:0] have;
+  always @* begin
+    for (u = 0; u < 3; u = u + 1) begin
+      pos = rd_bit_q[BIT_AW-1:0] + u[BIT_AW-1:0];
+      cand_bit[u] = bits_q[pos[BIT_AW-1:0]];
+      cand_head[u] = heads_q[pos[BIT_AW-1:1]] && !pos[0];
+      have[u] = level_q > u[BIT_AW:0];
+    end
+    for (u = 0; u < 4; u = u + 1) begin
+      rd_next[u] = rd_bit_q + u[BIT_AW:0];
+      level_next[u] = level_q + {{(BIT_AW - 1) {1'b0}}, push, 1'b0} - u[BIT_AW:0];
+    end
+  end
+
+  // take one known bit per data bit
+  reg [1:0] used;
+  reg [1:0] taken;
+  reg live;
+  reg discard;
+  reg skip;
+  reg under;
+  reg [LANES-1:0] kb;
+  reg [LANES-1:0] kv;
+  always @* begin
+    used = 2'd0;
+    live = live_q;
+    discard = discard_q;
+    skip = skip_q;
+    under = 1'b0;
+    kb = {LANES{1'b0}};
+    kv = {LANES{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (dat_s3_i[i]) begin
+        if (first_s3_i[i]) begin
+          live = 1'b0;
+          discard = 1'b1;
+          skip = 1'b0;
+          if (!have[used]) begin
+            under = 1'b1;
+          end else if (cand_head[used]) begin
+            live = 1'b1;
+            discard = 1'b0;
+          end
+        end else if (live && !have[used]) begin
+          under = 1'b1;
+          live = 1'b0;
+          discard = 1'b1;
+          skip = 1'b0;
+        end
+        if (live) begin
+          kb[i] = cand_bit[used];
+          kv[i] = 1'b1;
+          used  = used + 1'b1;
+        end
+      end
+    end
+
+    // drop one beat per cycle while discarding, nothing is consumed then
+    taken = used;
+    if (discard_q && discard && have[0]) begin
+      if (skip || rd_bit_q[0] || !heads_q[rd_bit_q[BIT_AW-1:1]]) begin
+        if (cand_head[0]) begin
+          skip = 1'b0;
+        end
+        taken = rd_bit_q[0] ? 2'd1 : 2'd2;
+      end else begin
+        discard = 1'b0;
+      end
+    end
+
+    // sector events after the cycle's bits
+    if (miss_s3_i) begin
+      live = 1'b0;
+      discard = 1'b1;
+      skip = 1'b1;
+    end
+    if (trunc_s3_i) begin
+      live = 1'b0;
+      discard = 1'b1;
+      skip = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+      bits_q <= {ALS_KD_FIFO_BITS{1'b0}};
+      heads_q <= {BEATS{1'b0}};
+      wr_beat_q <= {(BEAT_AW + 1) {1'b0}};
+      rd_bit_q <= {(BIT_AW + 1) {1'b0}};
+      level_q <= {(BIT_AW + 1) {1'b0}};
+      live_q <= 1'b0;
+      discard_q <= 1'b0;
+      skip_q <= 1'b0;
+      kb_s4_o <= {LANES{1'b0}};
+      kv_s4_o <= {LANES{1'b0}};
+      under_o <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+      if (push) begin
+        bits_q[{wr_beat_q[BEAT_AW-1:0], 1'b0}+:2] <= kd_data_i;
+        heads_q[wr_beat_q[BEAT_AW-1:0]] <= kd_first_i;
+        wr_beat_q <= wr_beat_q + 1'b1;
+      end
+      rd_bit_q <= rd_next[taken];
+      level_q <= level_next[taken];
+      live_q <= live;
+      discard_q <= discard;
+      skip_q <= skip;
+      kb_s4_o <= kb;
+      kv_s4_o <= kv;
+      under_o <= under;
+    end
+  end
+
+endmodule
