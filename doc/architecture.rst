@@ -91,8 +91,9 @@ alone and uses only ``y1[k-1]``. With ``S3..S0`` the amplitudes of the state bit
    track-2 slip:  E2 = 32 f0 B[j] + 32 f1 S1 + 32 d0 S3 + 32 d1 S2
    track-1 slip:  E1 = 32 g0 S3 + 32 g1 S2 + 32 c0 S1 + 32 c1 S0
 
-Snapping costs at most 1/8 bit of cross-track phase on one step in about 2,000. The first step of a read uses ``y1[-1] = 0``. The sample ``y1`` of the last
-track-1 bit of a read is not used by any step.
+Snapping costs at most 1/8 bit of cross-track phase on one step in about 2,000. The first step of a read uses ``y1[-1] = 0``. At the end of a read one more
+track-1 slip step is formed after the step of the last track-1 bit ``a[K]``. It carries ``y1[K]``, so the
+last bit is decided on its own sample, and it adds a bit that is not delivered (its flags are zero).
 
 Branch metric
 ~~~~~~~~~~~~~
@@ -327,7 +328,8 @@ where there is one, then the normal or track-1 slip step. A cycle forms at most 
 two are issued to the pass per cycle. The step FIFO holds 512 records, which covers the read-length limit
 of 320 surplus steps. Each step is held at least for the sync search latency, so its framing flags and
 known bits are final when it is issued. The time stamp of a step is the intake cycle of its track-1 lane,
-modulo 4096. Padding steps follow the last real step of the read, which carries the end-of-read flag. They
+modulo 4096. The closing track-1 slip step of the signal model is the last real step of the read and
+carries the end-of-read flag and the stamp of the step before it. Padding steps follow it. They
 carry that step's bank bit and stamp, zero samples, bin 0 and no flags. The first step of a read carries
 the start-of-read flag. A slip step carries bin 0 and a zero sample for the track it does not advance.
 

@@ -228,7 +228,7 @@ module als_top_tb;
     int model_error = 0;
     int unsigned status = 0;
     int bank_state = 0;
-    if ((addr & 3) != 0) return 1;
+    addr = addr & ~3;
     if (addr >= CAPTURE_BASE) return 1;
     if (addr >= BANK0_BASE && addr < BANK1_BASE + 'h1000) begin
       if (!bank_offset_mapped(addr & 'hFFF)) return 1;
@@ -246,8 +246,9 @@ module als_top_tb;
     int expected_waits = 0;
     result.rdata   = prdata_o;
     result.error   = pslverr_o;
-    expected_waits = (!apb_current.write && apb_current.addr >= CAPTURE_BASE) ? 1 : 0;
-    if (!(apb_current.write && apb_current.addr >= CAPTURE_BASE) && apb_waits != expected_waits)
+    // every access takes exactly one wait state
+    expected_waits = 1;
+    if (apb_waits != expected_waits)
       fail($sformatf(
            "apb %s %04h took %0d wait states, expected %0d",
            apb_current.write ? "write" : "read",
