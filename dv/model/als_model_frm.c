@@ -332,7 +332,7 @@ void als_frm_back(als_model_t *m, int64_t c)
     if (m->read_steps == 0)
         steps[0].lo |= 1u << SR_SOR;
 
-    /* end of read: truncation, end flag, padding */
+    /* end of read: truncation, closing step, padding */
     if (f->last) {
         for (t = 0; t < 2; t++) {
             als_track_t *tr = &m->track[t];
@@ -344,7 +344,13 @@ void als_frm_back(als_model_t *m, int64_t c)
             }
             tr->state = ALS_FS_IDLE;
         }
-        steps[ns - 1].lo |= 1u << SR_EOR;
+
+        /* a step carries the y1 sample before its track-1 bit, so the last sample needs one more
+           track-1 slip step. The bit that step adds is never delivered. */
+        memset(&steps[ns], 0, sizeof(als_step_t));
+        step_set(&steps[ns], ALS_ST_SLIP1, 0, f, c, m->back_y1_prev, 0);
+        steps[ns].lo |= 1u << SR_EOR;
+        ns++;
     }
     for (i = 0; i < ns; i++)
         det_push(m, &steps[i]);

@@ -657,7 +657,6 @@ static void truncate_miss_test(const bank_t *b)
     long beats_last[2] = {0, 0};
     int keep_last = 0;
     long errors = 0;
-    long last_error = -1;
     unsigned sticky;
     unsigned mask;
     int err;
@@ -692,10 +691,8 @@ static void truncate_miss_test(const bank_t *b)
                 index = sector * SECTOR_LEN + PREAMBLE + 32 + bits[t - 1] % SECTOR;
                 v = (tdata >> (8 * lane)) & 63;
                 v = v >= 32 ? v - 64 : v;
-                if ((v > 0) != als_chan_bit(chan, t, (int)index)) {
+                if ((v > 0) != als_chan_bit(chan, t, (int)index))
                     errors++;
-                    last_error = bits[t - 1];
-                }
                 bits[t - 1]++;
             }
             if (tlast) {
@@ -709,10 +706,9 @@ static void truncate_miss_test(const bank_t *b)
            "sticky 0x%04x mask 0x%04x, misses %u\n",
            bits[0], beats_last[0], keep_last, bits[1], errors, sticky, mask & 0x7FFF,
            als_mdl_apb_read(m, 0x004C, &err));
-    /* the read holds SECTOR_LEN + 2001 samples, so track 1 receives data bits of its second sector; the
-       last track-1 bit of a read has no sample of its own in any step and may be wrong */
+    /* the read holds SECTOR_LEN + 2001 samples, so track 1 receives data bits of its second sector */
     check(bits[0] > SECTOR && beats_last[0] == 2, "truncated sector ends with tlast");
-    check(errors == 0 || (errors == 1 && last_error == bits[0] - 1), "truncated sector decisions");
+    check(errors == 0, "truncated sector decisions");
     check(bits[1] == 0, "missed track-2 sectors are not delivered");
     check((sticky & (1u << 5)) && (mask & (1u << 5)), "truncation sticky bit");
     check((sticky & (1u << 4)) && (mask & (1u << 4)) && !(sticky & (1u << 3)), "track-2 miss sticky bit");
@@ -1209,6 +1205,253 @@ static void swap_wait_test(const bank_t *b)
     als_chan_free(chan);
 }
 
+/* y1[k] of a read from the raw samples and the bank, with LMS off */
+static int fir_y1(void *chan, const bank_t *b, long k)
+{
+    long sum = 0;
+    int i;
+
+    for (i = 0; i < TAPS; i++)
+        if (k - i >= 0)
+            sum += (long)b->coef[0][i] * als_chan_sample(chan, 1, k - i) +
+                   (long)b->coef[1][i] * als_chan_sample(chan, 2, k - i);
+    sum = (long)floor((sum + 64) / 128.0);
+    return sum > 127 ? 127 : (sum < -128 ? -128 : (int)sum);
+}
+
+static int rec_y1(int lo, int hi)
+{
+    int y = (int)((((unsigned)lo >> 31) | ((unsigned)hi << 1)) & 255u);
+    return y >= 128 ? y - 256 : y;
+}
+
+/* cycles of a read, counted from its first, whose lane-1 track-1 step is a track-1 slip or follows a
+   track-2 slip */
+static void find_slip_ends(void *m, long *slip1_end, long *slip2_end)
+{
+    int lo = 0;
+    int hi;
+    int l1;
+    int l2;
+    int prev_stamp = -1;
+    long cycle = -1;
+    int types[4];
+    int n = 0;
+
+    *slip1_end = -1;
+    *slip2_end = -1;
+    for (;;) {
+        int more = als_mdl_step_pop(m, &lo, &hi, &l1, &l2);
+        int stamp = (int)(((unsigned)lo >> 19) & 4095u);
+        int type = lo & 3;
+        int closing = !more || type == 3 || (lo >> 8 & 1);
+
+        /* the stamps of one cycle's steps are equal and wrap at 4096 */
+        if (closing || stamp != prev_stamp) {
+            if (n >= 2 && cycle > (PREAMBLE + 32) / 2 + 100) {
+                if (types[n - 1] == 2 && *slip1_end < 0)
+                    *slip1_end = cycle;
+                if (n == 3 && types[1] == 1 && *slip2_end < 0)
+                    *slip2_end = cycle;
+            }
+            n = 0;
+            if (!closing)
+                cycle = prev_stamp < 0 ? 0 : cycle + (stamp - prev_stamp + 4096) % 4096;
+        }
+        if (closing)
+            break;
+        if (n < 4)
+            types[n++] = type;
+        prev_stamp = stamp;
+    }
+    while (als_mdl_step_pop(m, &lo, &hi, &l1, &l2))
+        ;
+}
+
+/* reads cut inside a sector: the closing track-1 slip step and the last delivered track-1 bit */
+static void read_end_test(const bank_t *b, double offset, int noiseless)
+{
+    enum { ENDS = 12 };
+    void *chan = als_chan_create(noiseless ? 89 : 97);
+    void *m = als_mdl_create();
+    const char *channel = noiseless ? "noiseless" : "noisy";
+    long ends[ENDS] = {300, 400, 725, 1024, 1311, 1600, 2047, 2500, 2968, 3333, -1, -1};
+    long reads = 0;
+    long last_errors = 0;
+    long other_errors = 0;
+    long other_bits = 0;
+    long count_errors = 0;
+    long tlast_errors = 0;
+    long record_errors = 0;
+    long y1_errors = 0;
+    long pad_errors = 0;
+    long after_slip1 = 0;
+    long after_slip2 = 0;
+    double last_mag = 0;
+    double other_mag = 0;
+    int t;
+    int r;
+    int spread;
+    char what[200];
+
+    als_chan_set(chan, "noiseless", noiseless);
+    als_chan_set(chan, "t2_offset", offset);
+    for (t = 1; t <= 2; t++)
+        als_chan_write_sector(chan, t, PREAMBLE, SYNC_MARK, SECTOR, ALS_CHAN_RANDOM);
+    install_bank(m, b);
+    idle(m, 10);
+
+    /* probe read for the cycles that end on a slip, where every later read of the same samples slips too */
+    read_samples(m, chan, 0, 8000);
+    idle(m, 700);
+    als_mdl_flush(m);
+    find_slip_ends(m, &ends[ENDS - 2], &ends[ENDS - 1]);
+    for (t = 1; t <= 2; t++) {
+        int tdata;
+        int tkeep;
+        int tlast;
+        int due;
+        while (als_mdl_beat_pop(m, t, &tdata, &tkeep, &tlast, &due))
+            ;
+    }
+
+    for (r = 0; r < ENDS; r++) {
+        long cycles = ends[r] + 1;
+        long samples = 2 * cycles;
+        long want_bits = samples - MAIN_TAP - (PREAMBLE + 32);
+        long bits = 0;
+        long steps = 0;
+        long real = -1;
+        int last_bit = -1;
+        int last_llr = 0;
+        int tlast_seen = 0;
+        int beats_after = 0;
+        int prev_lo = 0;
+        int prev_hi = 0;
+        int prev2_lo = 0;
+        int lo;
+        int hi;
+        int l1;
+        int l2;
+        int tdata;
+        int tkeep;
+        int tlast;
+        int due;
+
+        if (ends[r] < 0)
+            continue;
+        reads++;
+        read_samples(m, chan, 0, cycles);
+        idle(m, 700);
+        als_mdl_flush(m);
+
+        /* track-1 beats of the truncated sector */
+        while (als_mdl_beat_pop(m, 1, &tdata, &tkeep, &tlast, &due)) {
+            int lane;
+            for (lane = 0; lane < 2; lane++) {
+                int v;
+                if (!(tkeep >> lane & 1))
+                    continue;
+                v = (tdata >> (8 * lane)) & 63;
+                v = v >= 32 ? v - 64 : v;
+                if (last_bit == 0)
+                    other_errors++;
+                last_bit = (v > 0) == als_chan_bit(chan, 1, (int)(PREAMBLE + 32 + bits));
+                bits++;
+            }
+            if (tlast) {
+                tlast_seen = 1;
+                break;
+            }
+        }
+        while (als_mdl_beat_pop(m, 1, &tdata, &tkeep, &tlast, &due))
+            beats_after++;
+        while (als_mdl_beat_pop(m, 2, &tdata, &tkeep, &tlast, &due))
+            ;
+        if (bits != want_bits)
+            count_errors++;
+        if (!tlast_seen || beats_after)
+            tlast_errors++;
+        if (last_bit == 0)
+            last_errors++;
+        other_bits += bits - 1;
+
+        /* step records: the closing step, then padding to 64 W + 32 */
+        while (als_mdl_step_pop(m, &lo, &hi, &l1, &l2)) {
+            int type = lo & 3;
+            unsigned u = (unsigned)lo;
+            if (steps == 0 && !(u >> 7 & 1))
+                record_errors++;
+            if (u >> 8 & 1) {
+                unsigned prev = (unsigned)prev_lo;
+                if (real >= 0)
+                    record_errors++;
+                real = steps + 1;
+                if (type != 2 || (u & 0x7FFBCu) != 0x100u || (hi >> 7 & 255) != 0 || steps == 0)
+                    record_errors++;
+                if ((u >> 19 & 4095u) != (prev >> 19 & 4095u) || (u >> 6 & 1) != (prev >> 6 & 1) ||
+                    (prev & 3) == 1 || (prev >> 8 & 1))
+                    record_errors++;
+                if (rec_y1(lo, hi) != fir_y1(chan, b, samples - 1) ||
+                    rec_y1(prev_lo, prev_hi) != fir_y1(chan, b, samples - 2))
+                    y1_errors++;
+                if ((prev & 3) == 2)
+                    after_slip1++;
+                if ((prev2_lo & 3) == 1 && steps >= 3)
+                    after_slip2++;
+            } else if ((real < 0) == (type == 3)) {
+                record_errors++;
+            }
+            if (type != 3 && (u >> 9 & 1) && (u >> 11 & 1)) {
+                last_llr = l1;
+            } else if (type != 3 && type != 1 && (u >> 9 & 1)) {
+                other_mag += l1 < 0 ? -l1 : l1;
+            }
+            prev2_lo = prev_lo;
+            prev_lo = lo;
+            prev_hi = hi;
+            steps++;
+        }
+        last_mag += last_llr < 0 ? -last_llr : last_llr;
+        if (real < 0 || steps != (real + 64 - 1) / 64 * 64 + 32)
+            pad_errors++;
+    }
+    spread = als_mdl_spread_max(m);
+
+    printf("read ends, %s, offset %+.0e: %ld reads (slip ends at cycles %ld and %ld), last track-1 bit wrong in %ld, "
+           "%ld other bit errors in %ld bits, mean |L| %.1f on the last bit and %.1f on the others, %ld ends after "
+           "a track-1 slip and %ld after a track-2 slip, metric spread %d\n",
+           channel, offset, reads, ends[ENDS - 2], ends[ENDS - 1], last_errors, other_errors, other_bits,
+           reads ? last_mag / reads : 0.0, other_bits ? other_mag / other_bits : 0.0, after_slip1, after_slip2,
+           spread);
+    printf("read ends, %s, offset %+.0e: %ld count, %ld tlast, %ld record, %ld y1 and %ld padding mismatches\n",
+           channel, offset, count_errors, tlast_errors, record_errors, y1_errors, pad_errors);
+    snprintf(what, sizeof(what), "read ends, %s, offset %+.0e: truncated sectors deliver up to the last sample",
+             channel, offset);
+    check(reads >= ENDS - 2 && count_errors == 0 && tlast_errors == 0, what);
+    snprintf(what, sizeof(what), "read ends, %s, offset %+.0e: closing step is a flagless track-1 slip with the end "
+             "flag", channel, offset);
+    check(record_errors == 0, what);
+    snprintf(what, sizeof(what), "read ends, %s, offset %+.0e: closing step carries the last y1 sample", channel,
+             offset);
+    check(y1_errors == 0, what);
+    snprintf(what, sizeof(what), "read ends, %s, offset %+.0e: padding counts the closing step", channel, offset);
+    check(pad_errors == 0, what);
+    snprintf(what, sizeof(what), "read ends, %s, offset %+.0e: metric spread within 1533", channel, offset);
+    check(spread >= 0 && spread <= 1533, what);
+    snprintf(what, sizeof(what), "read ends, %s, offset %+.0e: reads end on the slips found", channel, offset);
+    check((ends[ENDS - 2] >= 0 || ends[ENDS - 1] >= 0) && after_slip1 == (ends[ENDS - 2] >= 0) &&
+              after_slip2 == (ends[ENDS - 1] >= 0),
+          what);
+    if (noiseless) {
+        snprintf(what, sizeof(what), "read ends, noiseless, offset %+.0e: last track-1 bit equals the written bit",
+                 offset);
+        check(last_errors == 0 && other_errors == 0, what);
+    }
+    als_mdl_free(m);
+    als_chan_free(chan);
+}
+
 static void print_bank(const bank_t *b)
 {
     int f;
@@ -1261,6 +1504,10 @@ int main(int argc, char **argv)
         kd_underrun_test(&fitted, 1);
         kd_underrun_test(&fitted, 0);
         kd_discard_test(&fitted);
+        read_end_test(&fitted, 5e-4, 1);
+        read_end_test(&fitted, -5e-4, 1);
+        read_end_test(&fitted, 5e-4, 0);
+        read_end_test(&fitted, -5e-4, 0);
     }
     lms_swap_test(&fallback, 1, 0.0);
     lms_swap_test(&fallback, 0, 0.0);
