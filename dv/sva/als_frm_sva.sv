@@ -1,41 +1,45 @@
 module als_frm_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        eq_rd_i,
-    input logic [ 3:0] eq_kind_i,
-    input logic        kd1_valid_i,
-    input logic        kd1_ready_o,
-    input logic [ 1:0] kd1_data_i,
-    input logic        kd1_first_i,
-    input logic        kd2_valid_i,
-    input logic        kd2_ready_o,
-    input logic [ 1:0] kd2_data_i,
-    input logic        kd2_first_i,
-    input logic [ 6:0] kd1_level,
-    input logic [ 6:0] kd2_level,
-    input logic        accept_s2,
-    input logic [ 2:0] step_num_s2,
-    input logic [ 9:0] held_q,
-    input logic        frm_overrun_o,
-    input logic [ 9:0] step_wr_ptr,
-    input logic [ 9:0] step_rd_ptr,
-    input logic [ 3:0] step_queue_wr,
-    input logic [ 3:0] step_queue_rd,
-    input logic [ 1:0] step_fly_num,
-    input logic [ 1:0] frm_step_vld_o,
-    input logic [93:0] frm_step_o,
-    input logic [ 1:0] det_vld_i,
-    input logic [ 1:0] al1_head_vld,
-    input logic [ 9:0] al1_wr_ptr,
-    input logic [ 9:0] al1_rd_ptr,
-    input logic [ 3:0] al1_queue_wr,
-    input logic [ 3:0] al1_queue_rd,
-    input logic [ 1:0] al1_fly_num
+    input logic         clk,
+    input logic         rst_n,
+    input logic         eq_rd_i,
+    input logic [  3:0] eq_kind_i,
+    input logic [ 15:0] eq_y1_i,
+    input logic         kd1_valid_i,
+    input logic         kd1_ready_o,
+    input logic [  1:0] kd1_data_i,
+    input logic         kd1_first_i,
+    input logic         kd2_valid_i,
+    input logic         kd2_ready_o,
+    input logic [  1:0] kd2_data_i,
+    input logic         kd2_first_i,
+    input logic [  6:0] kd1_level,
+    input logic [  6:0] kd2_level,
+    input logic         accept_s2,
+    input logic [  2:0] step_num_s2,
+    input logic [  9:0] held_q,
+    input logic         frm_overrun_o,
+    input logic         eor_s2,
+    input logic [  2:0] rec_vld_s4,
+    input logic [140:0] rec_s4,
+    input logic [  9:0] step_wr_ptr,
+    input logic [  9:0] step_rd_ptr,
+    input logic [  3:0] step_queue_wr,
+    input logic [  3:0] step_queue_rd,
+    input logic [  1:0] step_fly_num,
+    input logic [  1:0] frm_step_vld_o,
+    input logic [ 93:0] frm_step_o,
+    input logic [  1:0] det_vld_i,
+    input logic [  1:0] al1_head_vld,
+    input logic [  9:0] al1_wr_ptr,
+    input logic [  9:0] al1_rd_ptr,
+    input logic [  3:0] al1_queue_wr,
+    input logic [  3:0] al1_queue_rd,
+    input logic [  1:0] al1_fly_num
 );
 
   localparam int SR_W = 47;
   localparam int FIFO_DEPTH = 512;
-  localparam int FILL_LIMIT = FIFO_DEPTH - 3;
+  localparam int FILL_LIMIT = FIFO_DEPTH - 5;
   localparam int KD_BITS = 64;
 
   default clocking cb @(posedge clk);
@@ -78,6 +82,23 @@ module als_frm_sva (
       accept_s2 && int'(held_q) + int'(step_num_s2) > FILL_LIMIT
   ));
 
+  // closing step of a read, formed alone three cycles after the end and carrying the last y1 sample
+  logic [2:0] rec_eor;
+  always_comb begin
+    for (int lane = 0; lane < 3; lane++) begin
+      rec_eor[lane] = rec_vld_s4[lane] && rec_s4[lane*SR_W+8];
+    end
+  end
+
+  a_close_formed :
+  assert property (eor_s2 |-> ##3 rec_vld_s4 == 3'b001 && rec_eor[0]);
+
+  a_close_only_after_end :
+  assert property (rec_eor != 3'b000 |-> rec_eor == 3'b001 && $past(eor_s2, 3));
+
+  a_close_sample :
+  assert property (rec_eor[0] |-> $past(eq_rd_i, 5) && rec_s4[31+:8] == $past(eq_y1_i[15:8], 5));
+
   // issue lanes
   a_step_lane_order :
   assert property (frm_step_vld_o[1] |-> frm_step_vld_o[0]);
@@ -114,6 +135,7 @@ module als_frm_sva (
 
   // issued stream: stamps within a read and the padding count
   logic [11:0] last_stamp;
+  logic last_bank;
   logic in_read;
   logic in_pad;
   int real_count;
@@ -121,6 +143,7 @@ module als_frm_sva (
   int pad_expect;
 
   logic [11:0] stamp_next;
+  logic bank_next;
   logic in_read_next;
   logic in_pad_next;
   int real_next;
@@ -133,13 +156,17 @@ module als_frm_sva (
   logic read_reopened;
   logic step_outside;
   logic stamp_backward;
+  logic close_bad;
 
   always_comb begin
     logic [1:0] kind;
     logic [11:0] stamp;
     logic sor;
     logic eor;
+    logic bank;
+    logic [SR_W-1:0] rec;
     stamp_next = last_stamp;
+    bank_next = last_bank;
     in_read_next = in_read;
     in_pad_next = in_pad;
     real_next = real_count;
@@ -152,11 +179,14 @@ module als_frm_sva (
     read_reopened = 1'b0;
     step_outside = 1'b0;
     stamp_backward = 1'b0;
+    close_bad = 1'b0;
     for (int lane = 0; lane < 2; lane++) begin
-      kind  = frm_step_o[lane*SR_W+:2];
-      sor   = frm_step_o[lane*SR_W+7];
-      eor   = frm_step_o[lane*SR_W+8];
-      stamp = frm_step_o[lane*SR_W+19+:12];
+      rec   = frm_step_o[lane*SR_W+:SR_W];
+      kind  = rec[1:0];
+      bank  = rec[6];
+      sor   = rec[7];
+      eor   = rec[8];
+      stamp = rec[19+:12];
       if (frm_step_vld_o[lane]) begin
         if (kind == 2'd3) begin
           pad_orphan |= !in_pad_next;
@@ -176,7 +206,12 @@ module als_frm_sva (
             step_outside |= !in_read_next;
             stamp_backward |= 12'(stamp - stamp_next) > 12'd1;
           end
+          if (eor) begin
+            close_bad |= kind != 2'd2 || rec[5:2] != 4'd0 || sor || rec[18:9] != 10'd0 ||
+                rec[39+:8] != 8'd0 || stamp != stamp_next || bank != bank_next;
+          end
           stamp_next = stamp;
+          bank_next  = bank;
           real_next++;
           if (eor) begin
             in_read_next = 1'b0;
@@ -192,6 +227,7 @@ module als_frm_sva (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_stamp <= '0;
+      last_bank <= 1'b0;
       in_read <= 1'b0;
       in_pad <= 1'b0;
       real_count <= 0;
@@ -199,6 +235,7 @@ module als_frm_sva (
       pad_expect <= 0;
     end else begin
       last_stamp <= stamp_next;
+      last_bank <= bank_next;
       in_read <= in_read_next;
       in_pad <= in_pad_next;
       real_count <= real_next;
@@ -228,6 +265,9 @@ module als_frm_sva (
   a_stamp_order :
   assert property (!stamp_backward);
 
+  a_close_step :
+  assert property (!close_bad);
+
 endmodule
 
 bind als_frm als_frm_sva u_als_frm_sva (
@@ -235,6 +275,7 @@ bind als_frm als_frm_sva u_als_frm_sva (
     .rst_n         (rst_n),
     .eq_rd_i       (eq_rd_i),
     .eq_kind_i     (eq_kind_i),
+    .eq_y1_i       (eq_y1_i),
     .kd1_valid_i   (kd1_valid_i),
     .kd1_ready_o   (kd1_ready_o),
     .kd1_data_i    (kd1_data_i),
@@ -249,6 +290,9 @@ bind als_frm als_frm_sva u_als_frm_sva (
     .step_num_s2   (step_num_s2),
     .held_q        (held_q),
     .frm_overrun_o (frm_overrun_o),
+    .eor_s2        (eor_s2),
+    .rec_vld_s4    (rec_vld_s4),
+    .rec_s4        (rec_s4),
     .step_wr_ptr   (u_step.u_fifo.wr_ptr_q),
     .step_rd_ptr   (u_step.u_fifo.rd_ptr_q),
     .step_queue_wr (u_step.u_fifo.queue_wr_q),

@@ -63,17 +63,17 @@ module als_frm (
   `include "als_defs.vh"
 
   localparam integer FILL_W = 10;
-  localparam [FILL_W-1:0] FILL_LIMIT = ALS_STEP_FIFO_DEPTH[FILL_W-1:0] - 10'd3;
+  localparam [FILL_W-1:0] FILL_LIMIT = ALS_STEP_FIFO_DEPTH[FILL_W-1:0] - 10'd5;
 
   // slot layout of a cycle from the lane kinds
-  function [1:0] kind_of;
+  function automatic [1:0] kind_of;
     input [1:0] kind;
     begin
       kind_of = (kind == 2'd3) ? 2'd0 : kind;
     end
   endfunction
 
-  function [1:0] samples_of;
+  function automatic [1:0] samples_of;
     input [1:0] kind;
     begin
       case (kind_of(
@@ -86,14 +86,14 @@ module als_frm (
     end
   endfunction
 
-  function [1:0] steps_of;
+  function automatic [1:0] steps_of;
     input [1:0] kind;
     begin
       steps_of = (kind_of(kind) == 2'd1) ? 2'd2 : 2'd1;
     end
   endfunction
 
-  function [2:0] prefix3;
+  function automatic [2:0] prefix3;
     input [2:0] num;
     begin
       case (num)
@@ -151,7 +151,7 @@ module als_frm (
   reg bank_s1_q;
   reg [3:0] kind_s1_q;
   reg [7:0] bin_s1_q;
-  reg [ALS_Y_W-1:0] y1_s1_q;
+  reg [2*ALS_Y_W-1:0] y1_s1_q;
   reg [23:0] y2_s1_q;
   reg [2:0] vld2_s1_q;
   reg [ALS_Y_W-1:0] y1_prev_s1_q;
@@ -168,7 +168,7 @@ module als_frm (
       bank_s1_q <= 1'b0;
       kind_s1_q <= 4'd0;
       bin_s1_q <= 8'd0;
-      y1_s1_q <= {ALS_Y_W{1'b0}};
+      y1_s1_q <= {2 * ALS_Y_W{1'b0}};
       y2_s1_q <= 24'd0;
       vld2_s1_q <= 3'd0;
       y1_prev_s1_q <= {ALS_Y_W{1'b0}};
@@ -185,7 +185,7 @@ module als_frm (
       bank_s1_q <= eq_bank_i;
       kind_s1_q <= kind_in;
       bin_s1_q <= eq_bin_i;
-      y1_s1_q <= eq_y1_i[7:0];
+      y1_s1_q <= eq_y1_i;
       y2_s1_q <= eq_y2_i;
       vld2_s1_q <= eq_rd_i ? y2_vld : 3'd0;
       y1_prev_s1_q <= eq_sor_i ? {ALS_Y_W{1'b0}} : y1_last_q;
@@ -290,7 +290,7 @@ module als_frm (
   reg bank_s2_q;
   reg [3:0] kind_s2_q;
   reg [7:0] bin_s2_q;
-  reg [ALS_Y_W-1:0] y1_s2_q;
+  reg [2*ALS_Y_W-1:0] y1_s2_q;
   reg [23:0] y2_s2_q;
   reg [2:0] vld2_s2_q;
   reg [1:0] dec1_s2_q;
@@ -306,7 +306,7 @@ module als_frm (
       bank_s2_q <= 1'b0;
       kind_s2_q <= 4'd0;
       bin_s2_q <= 8'd0;
-      y1_s2_q <= {ALS_Y_W{1'b0}};
+      y1_s2_q <= {2 * ALS_Y_W{1'b0}};
       y2_s2_q <= 24'd0;
       vld2_s2_q <= 3'd0;
       dec1_s2_q <= 2'd0;
@@ -335,12 +335,16 @@ module als_frm (
     end
   end
 
-  // step fifo admission, a cycle that would leave fewer than three free records ends the read
+  // step fifo admission
+  // A cycle overruns when it and a closing step would leave fewer than four free records, so the
+  // overrunning cycle still fits together with the closing step that ends its read.
   reg [FILL_W-1:0] held_q;
   wire [1:0] pop_num;
   wire [2:0] step_num_s2 = {1'b0, steps_of(kind_s2_q[1:0])} + {1'b0, steps_of(kind_s2_q[3:2])};
   wire accept_s2 = rd_s2_q && !drop_q;
-  wire [FILL_W-1:0] held_next = held_q + (accept_s2 ? {{(FILL_W - 3) {1'b0}}, step_num_s2} :
+  wire eor_s2 = accept_s2 && (end_s2 || overrun_s2);
+  wire [2:0] add_num_s2 = step_num_s2 + {2'b00, eor_s2};
+  wire [FILL_W-1:0] held_next = held_q + (accept_s2 ? {{(FILL_W - 3) {1'b0}}, add_num_s2} :
       {FILL_W{1'b0}}) - {{(FILL_W - 2) {1'b0}}, pop_num};
   always @* begin
     end_s2 = rd_s2_q && (!rd_s1_q || sor_s1_q);
@@ -442,7 +446,7 @@ module als_frm (
       .rst_n       (rst_n),
       .accept_s2_i (accept_s2),
       .sor_s2_i    (sor_s2_q),
-      .eor_s2_i    (accept_s2 && (end_s2 || overrun_s2)),
+      .eor_s2_i    (eor_s2),
       .kind_s2_i   (kind_s2_q),
       .bin_s2_i    (bin_s2_q),
       .bank_s2_i   (bank_s2_q),
@@ -478,7 +482,7 @@ module als_frm (
       .kind1_s2_i    (kind_s2_q[3:2]),
       .bin1_s2_i     (bin_s2_q[7:4]),
       .bank_s2_i     (bank_s2_q),
-      .y1_s2_i       (y1_s2_q),
+      .y1_s2_i       (y1_s2_q[ALS_Y_W-1:0]),
       .y2_s2_i       (y2_s2_q),
       .vld2_s2_i     (vld2_s2_q),
       .dec1_s2_i     (dec1_s2_q),

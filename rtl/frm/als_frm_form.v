@@ -9,7 +9,7 @@ module als_frm_form (
     input wire [ 7:0] bin_s2_i,
     input wire        bank_s2_i,
     input wire [11:0] stamp_s2_i,
-    input wire [ 7:0] y1_s2_i,
+    input wire [15:0] y1_s2_i,
     input wire [ 7:0] y1_prev_s2_i,
     input wire [23:0] y2_s2_i,
 
@@ -84,10 +84,11 @@ module als_frm_form (
   reg [5:0] slot_t2_s3_q;
   reg sor_s3_q;
   reg eor_s3_q;
+  reg close_s3_q;
   reg bank_s3_q;
   reg [7:0] bin_s3_q;
   reg [ALS_STAMP_W-1:0] stamp_s3_q;
-  reg [ALS_Y_W-1:0] y1_s3_q;
+  reg [2*ALS_Y_W-1:0] y1_s3_q;
   reg [ALS_Y_W-1:0] y1_prev_s3_q;
   reg [23:0] y2_s3_q;
 
@@ -99,10 +100,11 @@ module als_frm_form (
       slot_t2_s3_q <= 6'd0;
       sor_s3_q <= 1'b0;
       eor_s3_q <= 1'b0;
+      close_s3_q <= 1'b0;
       bank_s3_q <= 1'b0;
       bin_s3_q <= 8'd0;
       stamp_s3_q <= {ALS_STAMP_W{1'b0}};
-      y1_s3_q <= {ALS_Y_W{1'b0}};
+      y1_s3_q <= {2 * ALS_Y_W{1'b0}};
       y1_prev_s3_q <= {ALS_Y_W{1'b0}};
       y2_s3_q <= 24'd0;
     end else begin
@@ -112,12 +114,15 @@ module als_frm_form (
       slot_t2_s3_q <= slot_t2;
       sor_s3_q <= sor_s2_i && accept_s2_i;
       eor_s3_q <= eor_s2_i;
-      bank_s3_q <= bank_s2_i;
+      close_s3_q <= eor_s3_q;
       bin_s3_q <= bin_s2_i;
-      stamp_s3_q <= stamp_s2_i;
-      y1_s3_q <= y1_s2_i;
       y1_prev_s3_q <= y1_prev_s2_i;
       y2_s3_q <= y2_s2_i;
+      if (accept_s2_i) begin
+        bank_s3_q  <= bank_s2_i;
+        stamp_s3_q <= stamp_s2_i;
+        y1_s3_q    <= y1_s2_i;
+      end
     end
   end
 
@@ -127,10 +132,8 @@ module als_frm_form (
   reg [1:0] slot_kind;
   reg lane;
   reg [1:0] t2;
-  reg [2:0] slot_tail;
   always @* begin
     rec = {3 * ALS_SR_W{1'b0}};
-    slot_tail = slot_vld_s3_q & ~{1'b0, slot_vld_s3_q[2:1]};
     for (n = 0; n < 3; n = n + 1) begin
       slot_kind = slot_type_s3_q[2*n+:2];
       lane = slot_lane_s3_q[n];
@@ -142,12 +145,11 @@ module als_frm_form (
       end
       one[ALS_SR_BANK] = bank_s3_q;
       one[ALS_SR_SOR]  = sor_s3_q && n == 0;
-      one[ALS_SR_EOR]  = eor_s3_q && slot_tail[n];
       if (slot_kind != ALS_ST_SLIP2) begin
         one[ALS_SR_DAT1] = dat1_s3_i[lane];
         one[ALS_SR_FIRST1] = first1_s3_i[lane];
         one[ALS_SR_LAST1] = last1_s3_i[lane];
-        one[ALS_SR_Y1_LSB+:ALS_Y_W] = lane ? y1_s3_q : y1_prev_s3_q;
+        one[ALS_SR_Y1_LSB+:ALS_Y_W] = lane ? y1_s3_q[ALS_Y_W-1:0] : y1_prev_s3_q;
       end
       if (slot_kind != ALS_ST_SLIP1) begin
         one[ALS_SR_DAT2] = dat2_s3_i[t2];
@@ -158,11 +160,23 @@ module als_frm_form (
       one[ALS_SR_STAMP_LSB+:ALS_STAMP_W] = stamp_s3_q;
       rec[n*ALS_SR_W+:ALS_SR_W] = one;
     end
+
+    // closing track-1 slip on the last y1 sample, alone because no step is accepted after a read ends
+    if (close_s3_q) begin
+      one = {ALS_SR_W{1'b0}};
+      one[ALS_SR_TYPE_LSB+:2] = ALS_ST_SLIP1;
+      one[ALS_SR_BANK] = bank_s3_q;
+      one[ALS_SR_EOR] = 1'b1;
+      one[ALS_SR_STAMP_LSB+:ALS_STAMP_W] = stamp_s3_q;
+      one[ALS_SR_Y1_LSB+:ALS_Y_W] = y1_s3_q[ALS_Y_W+:ALS_Y_W];
+      rec[0+:ALS_SR_W] = one;
+    end
   end
 
   reg [5:0] slot_type_s4_q;
   reg [2:0] slot_lane_s4_q;
   reg [5:0] slot_t2_s4_q;
+  reg close_s4_q;
   reg [3*ALS_SR_W-1:0] rec_s4_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -171,17 +185,19 @@ module als_frm_form (
       slot_type_s4_q <= 6'd0;
       slot_lane_s4_q <= 3'd0;
       slot_t2_s4_q <= 6'd0;
+      close_s4_q <= 1'b0;
       rec_s4_q <= {3 * ALS_SR_W{1'b0}};
     end else begin
-      rec_vld_s4_o <= slot_vld_s3_q;
+      rec_vld_s4_o <= slot_vld_s3_q | {2'b00, close_s3_q};
       slot_type_s4_q <= slot_type_s3_q;
       slot_lane_s4_q <= slot_lane_s3_q;
       slot_t2_s4_q <= slot_t2_s3_q;
+      close_s4_q <= close_s3_q;
       rec_s4_q <= rec;
     end
   end
 
-  // known bits
+  // known bits, none on the closing step
   reg [1:0] slot_kind_s4;
   reg lane_s4;
   reg [1:0] t2_s4;
@@ -191,11 +207,11 @@ module als_frm_form (
       slot_kind_s4 = slot_type_s4_q[2*m+:2];
       lane_s4 = slot_lane_s4_q[m];
       t2_s4 = slot_t2_s4_q[2*m+:2];
-      if (slot_kind_s4 != ALS_ST_SLIP2) begin
+      if (slot_kind_s4 != ALS_ST_SLIP2 && !close_s4_q) begin
         rec_s4_o[m*ALS_SR_W+ALS_SR_KB1] = kb1_s4_i[lane_s4];
         rec_s4_o[m*ALS_SR_W+ALS_SR_KV1] = kv1_s4_i[lane_s4];
       end
-      if (slot_kind_s4 != ALS_ST_SLIP1) begin
+      if (slot_kind_s4 != ALS_ST_SLIP1 && !close_s4_q) begin
         rec_s4_o[m*ALS_SR_W+ALS_SR_KB2] = kb2_s4_i[t2_s4];
         rec_s4_o[m*ALS_SR_W+ALS_SR_KV2] = kv2_s4_i[t2_s4];
       end

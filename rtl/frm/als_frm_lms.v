@@ -225,7 +225,7 @@ module als_frm_lms (
   wire go = csr_lms_en_i && go_s4_q && (!csr_lms_kd_i || known_ok);
 
   // expected values, bits in order k, k-1, k-2 and j, j-1, j-2
-  function signed [SUM_W-1:0] signed_term;
+  function automatic signed [SUM_W-1:0] signed_term;
     input signed [TERM_W-1:0] term;
     input bit_value;
     begin
@@ -288,7 +288,7 @@ module als_frm_lms (
   wire signed [SUM_W-1:0] err1 = {{(SUM_W - 8) {y1_s5_q[7]}}, y1_s5_q} - exp1;
   wire signed [SUM_W-1:0] err2 = {{(SUM_W - 8) {y2_s5_q[7]}}, y2_s5_q} - exp2;
 
-  function [ALS_LMS_E_W-1:0] sat9;
+  function automatic [ALS_LMS_E_W-1:0] sat9;
     input signed [SUM_W-1:0] value;
     begin
       if (value > 255) begin
