@@ -50,7 +50,8 @@ written yet.
      - serious
      - Per-track known-data streams with a first-of-sector flag; the rest of the sector is discarded up to
        the next flag.
-     - planned: known-data LMS with a missed sync mark, then a good sector
+     - ``lms_kd_miss`` top-level test (known-data LMS, track 1 misses the mark of the second of three
+       sectors, and the third trains on its own known bits)
    * - R6
      - Pass 1 gave no LLRs for look-ahead steps, so the alignment FIFOs slipped by 32 entries per span and
        pass 2's last window waited forever.
@@ -114,7 +115,8 @@ written yet.
        phase bin away from the true relative phase.
      - serious
      - Taps 5 and 6 of F11 and F22 are never adapted, which pins the equalizer delay.
-     - frozen-tap assertion in the equalizer checker; planned: long LMS run with phase tracking
+     - frozen-tap assertion in the equalizer checker; ``lms_dd`` top-level test (decision-directed LMS
+       over two sectors at +5x10^-4, taps 5 and 6 of F11 and F22 read back unchanged)
    * - N4
      - After an overflow, the held tlast beat of sector A could leave after sector B's beats, so the sink
        saw two sectors merged.
@@ -127,7 +129,7 @@ written yet.
      - serious
      - After an underrun the rest of the sector's known bits are invalid and the stream is discarded up to
        the next first-of-sector flag.
-     - planned: underrun in mid-sector with known-data LMS
+     - ``kd_underrun`` top-level test (track-2 known data stalled in mid-sector with known-data LMS)
    * - N6
      - The step former takes each step's kind and phase bin from the track-1 lane at the FIR input, but the
        equalized samples decide bits written five samples earlier, so for five steps after each slip the

@@ -36,6 +36,19 @@ package als_top_pkg;
     input longint j
   );
 
+  // register table of the software header
+  import "DPI-C" function int als_regs_count();
+  import "DPI-C" function int als_regs_offset(input int index);
+  import "DPI-C" function int unsigned als_regs_reset(input int index);
+  import "DPI-C" function string als_regs_name(input int index);
+  import "DPI-C" function int als_regs_bank_coef(
+    input int bank,
+    input int filter,
+    input int tap
+  );
+  import "DPI-C" function int unsigned als_regs_sticky_miss(input int track);
+  import "DPI-C" function int unsigned als_regs_sticky_under(input int track);
+
   localparam int CHAN_RANDOM = -1;
   localparam int KIND_PRINT_LIMIT = 5;
 
@@ -151,6 +164,8 @@ package als_top_pkg;
   class kd_source;
     kd_beat_t beats[$];
     int gap_permille = 0;
+    longint stall_from = -1;
+    longint stall_to = -1;
     local rng gen;
 
     function new(longint unsigned seed);
@@ -171,8 +186,62 @@ package als_top_pkg;
       while (beats.size() != 0 && !beats[0].first) void'(beats.pop_front());
     endfunction
 
-    function bit offer();
+    function bit offer(longint cycle = -1);
+      if (cycle >= stall_from && cycle < stall_to) return 0;
       return beats.size() != 0 && !gen.chance(gap_permille);
+    endfunction
+  endclass
+
+  // known bits that the model's steps carry, against the written bits of the delivered sectors
+  class known_check;
+    int track;
+    chandle chan;
+    int firsts[$];
+    int sector = -1;
+    int position = 0;
+    int valid[$];
+    int invalid[$];
+    int wrong[$];
+    int last_valid[$];
+    longint outside = 0;
+
+    function new(chandle channel, int known_track);
+      chan  = channel;
+      track = known_track;
+    endfunction
+
+    function void take(int rec_lo);
+      int flags = track == 1 ? rec_lo >> 9 : rec_lo >> 12;
+      int known = track == 1 ? rec_lo >> 15 : rec_lo >> 17;
+      if ((flags & 1) == 0) return;
+      if ((flags & 2) != 0) begin
+        sector++;
+        position = 0;
+        valid.push_back(0);
+        invalid.push_back(0);
+        wrong.push_back(0);
+        last_valid.push_back(-1);
+      end
+      if (sector < 0 || sector >= firsts.size()) begin
+        outside++;
+        return;
+      end
+      if ((known & 2) != 0) begin
+        valid[sector]++;
+        last_valid[sector] = position;
+        if ((known & 1) != als_chan_bit(chan, track, firsts[sector] + position)) wrong[sector]++;
+      end else begin
+        invalid[sector]++;
+      end
+      position++;
+    endfunction
+
+    function int valid_of(int index);
+      return index < valid.size() ? valid[index] : 0;
+    endfunction
+
+    function int wrong_of(int index);
+      return index < wrong.size() ? wrong[index] : 0;
     endfunction
   endclass
 

@@ -21,7 +21,11 @@ module als_top_tb;
   localparam int REG_CTRL = 'h0004;
   localparam int REG_STATUS = 'h0008;
   localparam int REG_STICKY = 'h000C;
+  localparam int REG_SYNC1 = 'h0018;
+  localparam int REG_SYNC2 = 'h001C;
   localparam int REG_SATCNT1 = 'h0040;
+  localparam int REG_MISSCNT1 = 'h0048;
+  localparam int REG_MISSCNT2 = 'h004C;
   localparam int REG_DROPCNT1 = 'h0050;
   localparam int REG_DROPCNT2 = 'h0054;
   localparam int REG_ENDCNT1 = 'h0058;
@@ -29,7 +33,11 @@ module als_top_tb;
   localparam int BANK0_BASE = 'h1000;
   localparam int BANK1_BASE = 'h2000;
   localparam int CAPTURE_BASE = 'h8000;
+  localparam int unsigned CTRL_LMS_EN = 32'h1;
+  localparam int unsigned CTRL_LMS_KD = 32'h2;
   localparam int unsigned CTRL_SWAP = 32'h4;
+  localparam int unsigned BAD_MARK = ~SYNC_MARK;
+  localparam int FIR_COEFFICIENTS = 48;
   localparam int unsigned STICKY_OVFL1 = 32'h400;
   localparam int unsigned STICKY_OVFL2 = 32'h800;
 
@@ -133,6 +141,13 @@ module als_top_tb;
   drop_check drops2;
   bit check_written = 0;
   bit overflow_test = 0;
+  bit traffic_test = 1;
+  bit noisy_channel = 0;
+  int unsigned ctrl_mode = 0;
+  int unsigned loaded_bank[int];
+  known_check known1;
+  known_check known2;
+  int miss1_sector = -1;
   longint stall_resume = -1;
 
   // intake cycle now on the ports, -1 in reset
@@ -191,6 +206,7 @@ module als_top_tb;
   int apb_issued = 0;
   int apb_completed = 0;
   int apb_waits = 0;
+  longint apb_first_setup = -1;
   longint apb_writes = 0;
   longint apb_reads = 0;
 
@@ -385,6 +401,8 @@ module als_top_tb;
         model, rec_lo, rec_hi, llr1, llr2
     ) != 0) begin
       steps++;
+      if (known1 != null) known1.take(rec_lo);
+      if (known2 != null) known2.take(rec_lo);
       if ((rec_lo & 3) == 1) slips2++;
       if ((rec_lo & 3) == 2) slips1++;
     end
@@ -483,6 +501,7 @@ module als_top_tb;
     endcase
     if (apb_state == APB_IDLE && cycle >= 0 && apb_queue.size() != 0) begin
       apb_current = apb_queue.pop_front();
+      if (apb_first_setup < 0) apb_first_setup = cycle;
       psel_i <= 1;
       penable_i <= 0;
       pwrite_i <= apb_current.write;
@@ -495,13 +514,13 @@ module als_top_tb;
 
     // known data
     if (!(kd1_valid_i && kd1_ready_o !== 1'b1) || cycle < 0) begin
-      bit offer = kd1.offer();
+      bit offer = kd1.offer(cycle);
       kd1_valid_i <= offer;
       kd1_data_i  <= offer ? 2'(kd1.beats[0].data) : 2'(gen.next());
       kd1_first_i <= offer ? kd1.beats[0].first : 1'b0;
     end
     if (!(kd2_valid_i && kd2_ready_o !== 1'b1) || cycle < 0) begin
-      bit offer = kd2.offer();
+      bit offer = kd2.offer(cycle);
       kd2_valid_i <= offer;
       kd2_data_i  <= offer ? 2'(kd2.beats[0].data) : 2'(gen.next());
       kd2_first_i <= offer ? kd2.beats[0].first : 1'b0;
@@ -608,8 +627,13 @@ module als_top_tb;
         expected2.count = track2_bits_before(first, stop - EQ_DELAY);
         expected2.tolerance = 3;
       end
-      written1.sectors.push_back(expected1);
+      // a sector whose sync mark track 1 misses is never delivered on track 1
+      if (sector != miss1_sector) begin
+        written1.sectors.push_back(expected1);
+        if (known1 != null) known1.firsts.push_back(first);
+      end
       written2.sectors.push_back(expected2);
+      if (known2 != null) known2.firsts.push_back(first);
       kd1.add_sector(
           chan, 1, first,
           expected1.count + 64 > SECTOR_DATA_BITS ? SECTOR_DATA_BITS : expected1.count + 64);
@@ -622,7 +646,8 @@ module als_top_tb;
 
   task automatic write_sectors(int count, int data_bits);
     for (int sector = 0; sector < count; sector++) begin
-      als_chan_write_sector(chan, 1, PREAMBLE_BITS, SYNC_MARK, data_bits, CHAN_RANDOM);
+      als_chan_write_sector(chan, 1, PREAMBLE_BITS, sector == miss1_sector ? BAD_MARK : SYNC_MARK,
+                            data_bits, CHAN_RANDOM);
       als_chan_write_sector(chan, 2, PREAMBLE_BITS, SYNC_MARK, data_bits, CHAN_RANDOM);
     end
   endtask
@@ -664,6 +689,15 @@ module als_top_tb;
     data = apb_results[id].rdata;
   endtask
 
+  task automatic apb_access(bit write, int addr, int unsigned data, output int unsigned rdata,
+                            output bit error);
+    int id = apb_issued;
+    apb_post(write, addr, data);
+    while (apb_completed <= id) @(negedge clk);
+    rdata = apb_results[id].rdata;
+    error = apb_results[id].error;
+  endtask
+
   task automatic load_bank();
     int file = 0;
     int offset = 0;
@@ -686,6 +720,7 @@ module als_top_tb;
         continue;
       end
       apb_post(1, BANK1_BASE + offset, value);
+      loaded_bank[offset] = value;
       count++;
     end
     $fclose(file);
@@ -794,8 +829,10 @@ module als_top_tb;
       if (reset_read >= 0 && resets != 1)
         fail($sformatf("%0d resets under traffic, expected 1", resets));
       if (te_compared == 0) fail("no te word was compared");
-      if (stream1.compared == 0 || stream2.compared == 0) fail("a stream delivered no beat");
-      if (kd_beats1 == 0 || kd_beats2 == 0) fail("no known-data beat was accepted on a track");
+      if (traffic_test) begin
+        if (stream1.compared == 0 || stream2.compared == 0) fail("a stream delivered no beat");
+        if (kd_beats1 == 0 || kd_beats2 == 0) fail("no known-data beat was accepted on a track");
+      end
     end else begin
       fail("test did not complete");
     end
@@ -919,6 +956,45 @@ module als_top_tb;
         kd2.gap_permille = 30;
         note = "four reads truncated after 2000 data bits";
       end
+      "lms_dd": begin
+        als_chan_set(chan, "t2_offset", 5.0e-4);
+        plan_full_sectors(2);
+        ctrl_mode = CTRL_LMS_EN;
+        noisy_channel = 1;
+        note = "decision-directed lms over two full sectors, default noise at +5e-4";
+      end
+      "lms_kd_miss": begin
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        known1 = new(chan, 1);
+        known2 = new(chan, 2);
+        miss1_sector = 1;
+        plan_full_sectors(3);
+        ctrl_mode = CTRL_LMS_EN | CTRL_LMS_KD;
+        noisy_channel = 1;
+        note = "known-data lms over three full sectors, track 1 misses the second mark, default noise";
+      end
+      "kd_underrun": begin
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        known1 = new(chan, 1);
+        known2 = new(chan, 2);
+        plan_full_sectors(2);
+        ctrl_mode = CTRL_LMS_EN | CTRL_LMS_KD;
+        noisy_channel = 1;
+        note = "known-data lms over two full sectors, track-2 known data stalled mid-sector, default noise";
+      end
+      "regs": begin
+        window_t window;
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        write_sectors(2, 4000);
+        window.start = READ_LEAD;
+        window.stop = HEADER_SPAN + 2000;
+        window.read = reads_planned;
+        windows.push_back(window);
+        reads_planned++;
+        traffic_test = 0;
+        note = "reset values, apb errors, w1c and wc after a read that misses both marks";
+      end
       default: begin
         fail($sformatf("unknown test %s", test_name));
         conclude(0);
@@ -927,11 +1003,211 @@ module als_top_tb;
     stream1.late_bound = sink1.mode == SINK_ALWAYS && !overflow_test;
     stream2.late_bound = sink2.mode == SINK_ALWAYS && !overflow_test;
     if (check_written) begin
-      written1.exact  = test_name != "random_noise";
+      written1.exact  = test_name != "random_noise" && !noisy_channel;
       written2.exact  = written1.exact;
       stream1.written = written1;
       stream2.written = written2;
     end
+  endtask
+
+  // the stall ends long before the next sector's first known-data beat is needed
+  localparam longint KD_STALL_CYCLES = 150;
+
+  task automatic plan_kd_stall();
+    longint from;
+    from = cycle_of_index(sector_start(0, SECTOR_DATA_BITS) + HEADER_SPAN + longint'(SECTOR_DATA_BITS) / 2);
+    kd2.stall_from = from;
+    kd2.stall_to = from + KD_STALL_CYCLES;
+  endtask
+
+  function automatic int unsigned sign_extend10(int unsigned value);
+    return (value & 32'h200) != 0 ? value | 32'hFFFF_FC00 : value & 32'h3FF;
+  endfunction
+
+  // active bank after lms, against the model and the loaded values
+  task automatic check_lms_bank();
+    int unsigned status = 0;
+    int unsigned value = 0;
+    int bank = 0;
+    int defined = 0;
+    int changed = 0;
+    apb_read(REG_STATUS, status);
+    bank = int'((status >> 2) & 1);
+    if (bank != 1) fail($sformatf("bank %0d active at the end, expected bank 1", bank));
+    for (int index = 0; index < FIR_COEFFICIENTS; index++) begin
+      int filter = index / 12;
+      int tap = index % 12;
+      int addr = als_regs_bank_coef(bank, filter, tap);
+      int unsigned start = loaded_bank.exists(4 * index) ? sign_extend10(loaded_bank[4*index]) : 0;
+      bit frozen = (filter == 0 || filter == 3) && (tap == 5 || tap == 6);
+      if (als_mdl_apb_mask(model, addr) == 32'hFFFF_FFFF) defined++;
+      apb_read(addr, value);
+      if (frozen && value != start)
+        fail($sformatf(
+             "filter %0d tap %0d reads %08h after lms, loaded %08h", filter, tap, value, start));
+      if (!frozen && value != start) changed++;
+    end
+    if (defined == 0) fail("the model defines no coefficient read of the active bank");
+    if (changed == 0) fail("lms changed no coefficient");
+    note = $sformatf("%s, %0d coefficients compared, %0d adapted", note, defined, changed);
+  endtask
+
+  // known bits of every delivered sector, all valid and equal to the written bits
+  task automatic check_known_full(known_check known, int sector);
+    int count = known.valid_of(sector);
+    if (count != SECTOR_DATA_BITS || known.wrong_of(sector) != 0)
+      fail($sformatf(
+           "track %0d: sector %0d has %0d valid known bits, %0d of them wrong",
+           known.track,
+           sector,
+           count,
+           known.wrong_of(sector)
+           ));
+  endtask
+
+  task automatic check_known_sectors(known_check known, int sectors);
+    if (known.valid.size() != sectors || known.outside != 0)
+      fail($sformatf(
+           "track %0d: model steps hold %0d data fields and %0d bits outside them, expected %0d",
+           known.track,
+           known.valid.size(),
+           known.outside,
+           sectors
+           ));
+  endtask
+
+  task automatic check_kd_miss();
+    int unsigned count = 0;
+    check_known_sectors(known1, 2);
+    check_known_sectors(known2, 3);
+    for (int sector = 0; sector < 2; sector++) check_known_full(known1, sector);
+    for (int sector = 0; sector < 3; sector++) check_known_full(known2, sector);
+    if ((end_sticky & als_regs_sticky_miss(1)) == 0) fail("sticky MISS1 clear after the missed mark");
+    if ((end_sticky & als_regs_sticky_miss(2)) != 0) fail("sticky MISS2 set without a miss");
+    apb_read(REG_MISSCNT1, count);
+    if (count != 1) fail($sformatf("MISSCNT1 %0d, expected 1", count));
+    apb_read(REG_MISSCNT2, count);
+    if (count != 0) fail($sformatf("MISSCNT2 %0d, expected 0", count));
+  endtask
+
+  task automatic check_kd_underrun();
+    check_known_sectors(known1, 2);
+    check_known_sectors(known2, 2);
+    for (int sector = 0; sector < 2; sector++) check_known_full(known1, sector);
+    check_known_full(known2, 1);
+    if (known2.valid_of(0) == 0 || known2.valid_of(0) >= SECTOR_DATA_BITS || known2.wrong_of(0) != 0 ||
+        known2.last_valid[0] != known2.valid[0] - 1)
+      fail($sformatf(
+           "track 2: underrun sector has %0d valid known bits ending at bit %0d, %0d wrong",
+           known2.valid_of(0),
+           known2.last_valid.size() != 0 ? known2.last_valid[0] : -1,
+           known2.wrong_of(0)
+           ));
+    if ((end_sticky & als_regs_sticky_under(2)) == 0) fail("sticky UNDER2 clear after the stall");
+    if ((end_sticky & als_regs_sticky_under(1)) != 0) fail("sticky UNDER1 set without an underrun");
+    note = $sformatf("%s, %0d known bits valid before the underrun", note, known2.valid_of(0));
+  endtask
+
+  // register checks
+  function automatic bit bank_entry(int index, output int offset);
+    if (index < FIR_COEFFICIENTS) offset = 4 * index;
+    else if (index < FIR_COEFFICIENTS + 2) offset = 'h100 + 4 * (index - FIR_COEFFICIENTS);
+    else if (index < FIR_COEFFICIENTS + 2 + 368) offset = 'h400 + 4 * (index - FIR_COEFFICIENTS - 2);
+    else if (index < FIR_COEFFICIENTS + 2 + 368 + 34)
+      offset = 'hA00 + 4 * (index - FIR_COEFFICIENTS - 2 - 368);
+    else return 0;
+    return 1;
+  endfunction
+
+  task automatic check_reset_values(string when);
+    int unsigned value = 0;
+    int offset = 0;
+    for (int index = 0; index < als_regs_count(); index++) begin
+      apb_read(als_regs_offset(index), value);
+      if (value != als_regs_reset(index))
+        fail($sformatf(
+             "%s: %s reads %08h, reset value %08h", when, als_regs_name(index), value, als_regs_reset(index)
+             ));
+    end
+    for (int bank = 0; bank < 2; bank++)
+      for (int index = 0; bank_entry(index, offset); index++) begin
+        apb_read((bank != 0 ? BANK1_BASE : BANK0_BASE) + offset, value);
+        if (value != 0) fail($sformatf("%s: bank %0d offset %03h reads %08h", when, bank, offset, value));
+      end
+  endtask
+
+  task automatic probe(bit write, int addr, int unsigned data, bit expected_error,
+                       int unsigned expected_data = 0);
+    int unsigned value = 0;
+    bit error = 0;
+    if (write && als_mdl_apb_write_err(model, addr) != int'(expected_error))
+      fail($sformatf("model write error %0d at %04h", als_mdl_apb_write_err(model, addr), addr));
+    apb_access(write, addr, data, value, error);
+    if (error != expected_error)
+      fail($sformatf(
+           "apb %s %04h pslverr %0b, expected %0b", write ? "write" : "read", addr, error, expected_error
+           ));
+    if (!write && value != expected_data)
+      fail($sformatf("apb read %04h returns %08h, expected %08h", addr, value, expected_data));
+  endtask
+
+  task automatic check_access_errors();
+    int unmapped[] = '{'h0034, 'h003C, 'h0060, 'h0FFC, 'h10C0, 'h1108, 'h13FC, 'h19C0, 'h1A88, 'h1FFC,
+                       'h20C0, 'h2108, 'h29C0, 'h2A88, 'h2FFC, 'h3000, 'h7FFC};
+    bit capture_error = als_mdl_capture_built() == 0;
+
+    // reads
+    foreach (unmapped[index]) probe(0, unmapped[index], 0, 1);
+    probe(0, CAPTURE_BASE, 0, capture_error);
+    probe(0, 'hFFFC, 0, capture_error);
+    probe(0, REG_ID + 3, 0, 0, als_regs_reset(0));
+
+    // writes with an error, bank 0 being active
+    foreach (unmapped[index]) probe(1, unmapped[index], 32'h155, 1);
+    probe(1, BANK0_BASE, 32'h155, 1);
+    probe(1, BANK0_BASE + 4 * 47, 32'h3FF, 1);
+    probe(1, BANK0_BASE + 'h100, 32'h0102_0304, 1);
+    probe(1, BANK0_BASE + 'h400, 32'h7F, 1);
+    probe(1, BANK0_BASE + 'hA00, 32'h7F, 1);
+    probe(1, CAPTURE_BASE, 32'h1, 1);
+    probe(1, 'hFFFC, 32'h1, 1);
+
+    // read-only registers take a write without an error
+    probe(1, REG_ID, 32'h0, 0);
+    probe(1, REG_STATUS, 32'hFFFF_FFFF, 0);
+    check_reset_values("after error writes");
+
+    // a free bank takes writes and reads back sign-extended
+    probe(1, BANK1_BASE, 32'h3FF, 0);
+    probe(0, BANK1_BASE, 0, 0, 32'hFFFF_FFFF);
+    probe(1, BANK1_BASE + 4, 32'hFFFF_F200, 0);
+    probe(0, BANK1_BASE + 4, 0, 0, 32'hFFFF_FE00);
+    probe(1, BANK1_BASE + 'h400, 32'h180, 0);
+    probe(0, BANK1_BASE + 'h400, 0, 0, 32'hFFFF_FF80);
+    probe(1, BANK1_BASE + 'hA00, 32'h7F, 0);
+    probe(0, BANK1_BASE + 'hA00, 0, 0, 32'h7F);
+    probe(1, BANK1_BASE, 32'h0, 0);
+    probe(1, BANK1_BASE + 4, 32'h0, 0);
+    probe(1, BANK1_BASE + 'h400, 32'h0, 0);
+    probe(1, BANK1_BASE + 'hA00, 32'h0, 0);
+  endtask
+
+  // sticky bits and counters left by the read, then cleared
+  task automatic check_clears();
+    int unsigned both = als_regs_sticky_miss(1) | als_regs_sticky_miss(2);
+    if ((end_sticky & both) != both)
+      fail($sformatf("sticky %08h after two missed marks", end_sticky));
+    probe(0, REG_MISSCNT1, 0, 0, 1);
+    probe(0, REG_MISSCNT2, 0, 0, 1);
+    probe(1, REG_STICKY, als_regs_sticky_miss(1), 0);
+    probe(0, REG_STICKY, 0, 0, end_sticky & ~als_regs_sticky_miss(1));
+    probe(1, REG_STICKY, 0, 0);
+    probe(0, REG_STICKY, 0, 0, end_sticky & ~als_regs_sticky_miss(1));
+    probe(1, REG_MISSCNT1, 32'h1234, 0);
+    probe(0, REG_MISSCNT1, 0, 0, 0);
+    probe(0, REG_MISSCNT2, 0, 0, 1);
+    probe(1, REG_MISSCNT2, 32'h0, 0);
+    probe(0, REG_MISSCNT2, 0, 0, 0);
   endtask
 
   // stall both sinks from the middle of the first read's delivery to the middle of the third's
@@ -975,10 +1251,24 @@ module als_top_tb;
     rst_n = 1;
 
     // an access in the first cycle after reset
-    apb_read(REG_ID, value);
+    if (test_name == "regs") begin
+      check_reset_values("after reset");
+      if (apb_first_setup != 0)
+        fail($sformatf("first apb access set up in cycle %0d after reset, expected 0", apb_first_setup));
+      check_access_errors();
+    end else begin
+      apb_read(REG_ID, value);
+    end
     load_bank();
+    if (ctrl_mode != 0) apb_post(1, REG_CTRL, ctrl_mode);
+    if (test_name == "regs") begin
+      apb_post(1, REG_SYNC1, BAD_MARK);
+      apb_post(1, REG_SYNC2, BAD_MARK);
+    end
+    apb_drain();
     start_channel();
     if (overflow_test) plan_stall();
+    if (test_name == "kd_underrun") plan_kd_stall();
     if (reset_read >= 0) begin
       reset_at = cycle_of_index((windows[0].start + windows[0].stop) / 2) + LATENCY;
       while (cycle < reset_at) @(posedge clk);
@@ -991,6 +1281,10 @@ module als_top_tb;
     end
     wait_reads_done();
     read_end_registers();
+    if (ctrl_mode != 0) check_lms_bank();
+    if (test_name == "lms_kd_miss") check_kd_miss();
+    if (test_name == "kd_underrun") check_kd_underrun();
+    if (test_name == "regs") check_clears();
     conclude(1);
   end
 

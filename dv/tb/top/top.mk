@@ -3,6 +3,8 @@ TOP_TESTS := dv/tests/top_tests.txt
 TOP_TB_SRC := dv/tb/top/als_top_pkg.sv dv/tb/top/als_top_tb.sv
 TOP_MODEL_C := $(filter-out dv/model/test_% dv/model/run_% dv/model/%_test.c,$(wildcard dv/model/*.c))
 TOP_MODEL_O := $(patsubst dv/model/%.c,$(TOP_BUILD)/model/%.o,$(TOP_MODEL_C))
+TOP_TB_C := $(wildcard dv/tb/top/*.c)
+TOP_TB_O := $(patsubst dv/tb/top/%.c,$(TOP_BUILD)/tb/%.o,$(TOP_TB_C))
 TOP_BIN := $(TOP_BUILD)/obj/Vals_top_tb
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -O2 -j 0 \
 	--top-module als_top_tb -Idv/model -CFLAGS -O2 -LDFLAGS -lm
@@ -13,7 +15,12 @@ $(TOP_BUILD)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
 	@mkdir -p $(@D)
 	$(CC) -std=c99 -D_DEFAULT_SOURCE -O2 -Idv/model -c -o $@ $<
 
-$(TOP_BUILD)/libals_top_model.a: $(TOP_MODEL_O)
+# the register table is taken from the software header, not from the model
+$(TOP_BUILD)/tb/%.o: dv/tb/top/%.c sw/als_regs.h
+	@mkdir -p $(@D)
+	$(CC) -std=c99 -O2 -Isw -c -o $@ $<
+
+$(TOP_BUILD)/libals_top_model.a: $(TOP_MODEL_O) $(TOP_TB_O)
 	rm -f $@
 	ar rcs $@ $^
 
