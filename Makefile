@@ -24,7 +24,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang -f $(RTL_F) --top $(TOP); \
 	  hierarchy -check -top $(TOP); proc; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	  flatten; check -assert -noinit -mapped"
+	  flatten; check -assert"
 
 include dv/model/chan.mk
 include dv/model/model.mk

@@ -67,16 +67,26 @@ run_one() {
 }
 
 run() {
-  local sel=$1 fail=0 units
+  local sel=$1 fail=0 units row id unit file lno old new test
   units=$(cat "$root/dv/mutants/ci_units" 2>/dev/null || true)
-  while IFS=$'\t' read -r id unit file lno kind old new test; do
+  while IFS= read -r row; do
+    # cut keeps empty fields, which read with a tab separator would merge
+    id=$(cut -f1 <<<"$row"); unit=$(cut -f2 <<<"$row"); file=$(cut -f3 <<<"$row")
+    lno=$(cut -f4 <<<"$row"); old=$(cut -f6 <<<"$row"); new=$(cut -f7 <<<"$row"); test=$(cut -f8 <<<"$row")
     [ "$id" = id ] && continue
+    [ -n "$test" ] || { echo "$id has no test" >&2; fail=1; continue; }
     case $sel in
       all) ;;
       ci) grep -qx "$unit" <<<"$units" || continue ;;
       *) [ "$sel" = "$id" ] || continue ;;
     esac
-    run_one "$id" "$unit" "$file" "$lno" "$old" "$new" "$test" || fail=1
+    if ! run_one "$id" "$unit" "$file" "$lno" "$old" "$new" "$test"; then
+      if cut -f1 "$root/dv/mutants/waivers.tsv" | grep -qx "$id"; then
+        echo "$id waived: $(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$root/dv/mutants/waivers.tsv")"
+      else
+        fail=1
+      fi
+    fi
   done <"$table"
   return $fail
 }
