@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 VFLAGS := -O2
 export BUILD VERILATOR
 
-.PHONY: all ci lint elab test mutants mutants-ci clean
+.PHONY: all ci lint elab test mutants mutants-ci mutant-proofs clean
 
 all: ci
 
@@ -43,3 +43,7 @@ mutants-ci:
 
 clean:
 	rm -rf $(BUILD)
+
+# unbounded equivalence proofs of surviving mutants, outside ci
+mutant-proofs:
+	@set -e; for id in $$(grep -o '^M[0-9]*' dv/mutants/equivalent.tsv); do dv/mutants/proofs/prove.sh $$id; done

@@ -2,8 +2,8 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan. A second
-reading of the plan added five cases (N1 to N5), and the double-precision twin of the algorithm found N6
-and N7. Each row gives the failing case, its severity, the fix now
+reading of the plan added five cases (N1 to N5). The double-precision twin of the algorithm found N6 and
+N7, and the top-level testbench found N8. Each row gives the failing case, its severity, the fix now
 in the architecture manual, and the test or run that covers it. A test named here as planned has not been
 written yet.
 
@@ -43,7 +43,8 @@ written yet.
      - serious
      - Coefficients are banked with the target and weights, the bank bit travels with every sample, LMS
        writes only its samples' bank, and an APB write to a bank in use gets PSLVERR.
-     - planned: swap between back-to-back sectors, bit-exact; PSLVERR on a write to the active bank
+     - ``regs`` top-level test (PSLVERR and no effect on a write to the active bank); planned: swap between
+       back-to-back sectors, bit-exact
    * - R5
      - After a sync miss or a truncated sector nothing consumed the rest of that sector's known bits, so
        every later sector trained against the wrong bits.
@@ -144,3 +145,10 @@ written yet.
      - serious
      - Tracking and the track-1 timing error use decisions shaped by the own target.
      - ``test-model`` lock check on the fitted bank at 0 and +/-5x10^-4; the twin's ``twin-loop``
+   * - N8
+     - The step that adds a[k] uses y1[k-1], so no step used the sample of the last track-1 bit of a read,
+       which was then decided on cross-talk alone and came out wrong in truncated reads.
+     - serious
+     - Each read closes with a track-1 slip step that carries the last y1 sample and adds a bit that is not
+       delivered.
+     - ``backpressure`` and ``reset_traffic`` top-level tests; truncated-read check of ``test-model``

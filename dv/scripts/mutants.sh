@@ -23,7 +23,7 @@ unit_test() {
 
 draw() {
   local unit=$1 count=$2 seed=$3 kind want line file text op old new n=0 id
-  id=$(($(wc -l <"$table") - 1))
+  id=$(grep -c '^M' "$table" || true)
   for kind in control data; do
     [ "$kind" = control ] && want=$(( (count + 1) / 2 )) || want=$(( count / 2 ))
     while IFS= read -r line; do
@@ -73,7 +73,7 @@ run() {
     # cut keeps empty fields, which read with a tab separator would merge
     id=$(cut -f1 <<<"$row"); unit=$(cut -f2 <<<"$row"); file=$(cut -f3 <<<"$row")
     lno=$(cut -f4 <<<"$row"); old=$(cut -f6 <<<"$row"); new=$(cut -f7 <<<"$row"); test=$(cut -f8 <<<"$row")
-    [ "$id" = id ] && continue
+    case $id in id | '#'*) continue ;; esac
     [ -n "$test" ] || { echo "$id has no test" >&2; fail=1; continue; }
     case $sel in
       all) ;;
@@ -81,7 +81,9 @@ run() {
       *) [ "$sel" = "$id" ] || continue ;;
     esac
     if ! run_one "$id" "$unit" "$file" "$lno" "$old" "$new" "$test"; then
-      if cut -f1 "$root/dv/mutants/waivers.tsv" | grep -qx "$id"; then
+      if cut -f1 "$root/dv/mutants/equivalent.tsv" | grep -qx "$id"; then
+        echo "$id proved equivalent: $(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$root/dv/mutants/equivalent.tsv")"
+      elif cut -f1 "$root/dv/mutants/waivers.tsv" | grep -qx "$id"; then
         echo "$id waived: $(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$root/dv/mutants/waivers.tsv")"
       else
         fail=1

@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# prove.sh ID   unbounded equivalence proof of a surviving mutant against the original module,
+# from a common reset, with the miter of its module in this folder
+set -euo pipefail
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+row=$(awk -F'\t' -v i="$1" '$1 == i' "$root/dv/mutants/mutants.tsv")
+[ -n "$row" ] || { echo "no row $1" >&2; exit 2; }
+file=$(cut -f3 <<<"$row"); lno=$(cut -f4 <<<"$row"); old=$(cut -f6 <<<"$row"); new=$(cut -f7 <<<"$row")
+module=$(basename "$file" .v)
+miter=$root/dv/mutants/proofs/${module}_miter.sv
+[ -f "$miter" ] || { echo "no miter for $module" >&2; exit 2; }
+dir=${BUILD:-$root/build}/proofs/$1
+rm -rf "$dir"; mkdir -p "$dir"
+sed "s/^module $module/module gold_$module/" "$root/$file" >"$dir/gold.v"
+line=$(sed -n "${lno}p" "$root/$file")
+[[ "$line" == *"$old"* ]] || { echo "$1 line gone" >&2; exit 2; }
+line=${line/"$old"/"$new"}
+awk -v n="$lno" -v l="$line" 'NR == n {print l; next} {print}' "$root/$file" |
+  sed "s/^module $module/module gate_$module/" >"$dir/gate.v"
+cp "$miter" "$dir/miter.sv"
+cat >"$dir/proof.sby" <<SBY
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I$root/rtl/include gold.v gate.v miter.sv --top ${module}_miter
+prep -top ${module}_miter
+async2sync
+
+[files]
+$dir/gold.v
+$dir/gate.v
+$dir/miter.sv
+SBY
+cd "$dir" && sby -f proof.sby
