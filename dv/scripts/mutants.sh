@@ -67,7 +67,8 @@ run_one() {
 }
 
 run() {
-  local sel=$1 fail=0 units row id unit file lno old new test
+  local sel=$1 fail=0 units row id unit file lno old new test ids=()
+  mkdir -p "$build/mutants"
   units=$(cat "$root/dv/mutants/ci_units" 2>/dev/null || true)
   while IFS= read -r row; do
     # cut keeps empty fields, which read with a tab separator would merge
@@ -80,16 +81,24 @@ run() {
       ci) grep -qx "$unit" <<<"$units" || continue ;;
       *) [ "$sel" = "$id" ] || continue ;;
     esac
-    if ! run_one "$id" "$unit" "$file" "$lno" "$old" "$new" "$test"; then
-      if cut -f1 "$root/dv/mutants/equivalent.tsv" | grep -qx "$id"; then
-        echo "$id proved equivalent: $(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$root/dv/mutants/equivalent.tsv")"
-      elif cut -f1 "$root/dv/mutants/waivers.tsv" | grep -qx "$id"; then
-        echo "$id waived: $(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$root/dv/mutants/waivers.tsv")"
-      else
-        fail=1
-      fi
-    fi
+    # a few copies at a time, each with its own build folder
+    while [ "$(jobs -rp | wc -l)" -ge "${MUTANT_JOBS:-3}" ]; do wait -n || true; done
+    run_one "$id" "$unit" "$file" "$lno" "$old" "$new" "$test" >"$build/mutants/$id.result" 2>&1 &
+    ids+=("$id")
   done <"$table"
+  wait
+  for id in "${ids[@]}"; do
+    cat "$build/mutants/$id.result"
+    grep -qx "$id killed" "$build/mutants/$id.result" && continue
+    if cut -f1 "$root/dv/mutants/equivalent.tsv" | grep -qx "$id"; then
+      echo "$id proved equivalent: $(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$root/dv/mutants/equivalent.tsv")"
+    elif cut -f1 "$root/dv/mutants/waivers.tsv" | grep -qx "$id"; then
+      echo "$id waived: $(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$root/dv/mutants/waivers.tsv")"
+    else
+      fail=1
+    fi
+  done
+  echo "mutants: ${#ids[@]} run, see above"
   return $fail
 }
 
