@@ -444,7 +444,7 @@ Latency budget
    * - FIR
      - 4
    * - decisions and step forming, with the hold for the sync search
-     - 7
+     - 8
    * - pass 1 (schedule 176, step buffer, branch metrics, LLR stage and output 13)
      - 189
    * - noise predictor
@@ -454,14 +454,15 @@ Latency budget
    * - scaling, packing and the output buffer
      - 7
    * - pipeline
-     - about 426
+     - about 433
    * - programmed latency (default)
      - 590, within the limit of 600
 
 The rest of the latency is held in als_out. At +5x10^-4 the step stream runs at 2.001 steps per cycle
-against the two a pass takes, so the step FIFO fills by about one step per 1,000 cycles. The 164 cycles
-between the pipeline and the programmed latency cover the 160 cycles of 320 surplus steps, which is the
-read-length limit.
+against the two a pass takes, so the step FIFO fills by about one step per 1,000 cycles. The 320 surplus
+steps of the read-length limit take 160 cycles. With the stage depths measured so far the pipeline leaves
+157 cycles at the default latency, which covers 314 surplus steps, so three cycles must still come out of
+the two-pass pipeline.
 The read gate must then stay low for at least 200 cycles, so the backlog drains.
 
 Errors, limits and reset

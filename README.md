@@ -66,7 +66,8 @@ coefficients and 2-D target) comes from `dv/scripts/fit_targets.py` on channel s
 | timing loop | 252,000 intake cycles, 496,162 samples per reader, 546 track-2 and 458 track-1 slips, 0 mismatches | `make test-itr` |
 | reference model self-test | 1,547 checks, 1 known failure (below) | `make test-model` |
 | channel self-test | 14 of 14 checks | `make test-chan` |
-| mutants of the detector and timing loop | 11 rows: 8 killed, 1 waived, 2 proved equivalent or listed below | `make mutants-ci` |
+| mutants of the detector and timing loop | 11 rows: 8 killed, 1 proved equivalent (M17), 2 waived with reasons (M4, M18) | `make mutants-ci` |
+| full `.ci/run` on a clean clone with an empty HOME | passes in 8 min 34 s on 8 cores | `.ci/run` |
 
 ## Known issues
 
@@ -82,9 +83,15 @@ coefficients and 2-D target) comes from `dv/scripts/fit_targets.py` on channel s
 - `test-model`: the model's own least-squares fallback bank, with target (16, 2), misses track-2 lock at
   -5x10^-4 because the default tracking gains assume a target energy of about 1,700. The check stays in and
   is listed in `dv/tests/known_failures.txt`.
-- The targets of the slip and latency issue (read-length limit, latency histogram, track-2 lock time and
-  RMS phase error on the RTL), the bank swap between back-to-back sectors, reset under traffic for every
-  port rule, synthesis (`make synth`), coverage, formal proofs and layout are not done. The mutants of
-  als_eq, als_frm, als_out and als_csr are drawn but have not been run.
+- Not done yet: the read-length limit and a read past it, the per-beat latency histogram, track-2 lock
+  time and RMS phase error measured on the RTL, the bank swap between back-to-back sectors, the per-port
+  reset rules beyond the `reset_traffic` test, synthesis (`make synth`), coverage, formal proofs and
+  layout.
+- The mutants of als_eq, als_frm, als_out and als_csr are drawn and join CI with the full design. A first
+  run outside CI killed M7 to M10 (als_out), and M21 to M23 (als_eq) survived; they have no test or proof
+  yet.
+- The latency budget of the two-pass pipeline is 433 cycles with the stage depths measured so far, which
+  leaves 157 cycles at the default latency of 590 against the 160 that the read-length limit of 320 surplus
+  steps needs.
 - The accumulator of the timing loop is exact only while the loop word stays below 1/4 bit per bit, which
   the default gains keep for the errors of a locked loop.
