@@ -91,9 +91,10 @@ alone and uses only ``y1[k-1]``. With ``S3..S0`` the amplitudes of the state bit
    track-2 slip:  E2 = 32 f0 B[j] + 32 f1 S1 + 32 d0 S3 + 32 d1 S2
    track-1 slip:  E1 = 32 g0 S3 + 32 g1 S2 + 32 c0 S1 + 32 c1 S0
 
-Snapping costs at most 1/8 bit of cross-track phase on one step in about 2,000. The first step of a read uses ``y1[-1] = 0``. At the end of a read one more
-track-1 slip step is formed after the step of the last track-1 bit ``a[K]``. It carries ``y1[K]``, so the
-last bit is decided on its own sample, and it adds a bit that is not delivered (its flags are zero).
+Snapping costs at most 1/8 bit of cross-track phase on one step in about 2,000. The first step of a read
+uses ``y1[-1] = 0``. At the end of a read one more track-1 slip step is formed after the step of the last
+track-1 bit ``a[K]``. It carries ``y1[K]``, so the last bit is decided on its own sample, and it adds a bit
+that is not delivered (its flags are zero).
 
 Branch metric
 ~~~~~~~~~~~~~
@@ -109,7 +110,7 @@ Each expected value is rounded to the sample scale and the squared error is scal
    slip1 step:   bm = min(511, (d1*d1) >>> BM_SHIFT)
    padding step: bm = 0 on every branch (normal shape)
 
-``BM_SHIFT`` is a field of the LLR register. A smaller metric is a better path.
+``BM_SHIFT`` is a field of the DET register. A smaller metric is a better path.
 
 Recursions and LLR
 ~~~~~~~~~~~~~~~~~~
@@ -203,17 +204,18 @@ interpolated ones:
    y1[k] = sat8((sum_i c11[i] x1[k-i] + sum_i c21[i] x2[k-i] + 64) >>> 7)
    y2[j] = sat8((sum_i c12[i] r1'[j-i] + sum_i c22[i] r2'[j-i] + 128) >>> 8)
 
-for ``i = 0..11``. Both sample histories are cleared at the start of each read. The coefficients in use for intake cycle ``c`` are those of the bank that cycle's samples carry.
+for ``i = 0..11``. Both sample histories are cleared at the start of each read. The coefficients in use for
+intake cycle ``c`` are those of the bank that cycle's samples carry.
 
 LMS
 ~~~
 
 LMS runs when ``LMS_EN`` is set, on the normal step of the lane-1 track-1 bit ``k = 2c + 1`` of intake
-cycles with ``(c - c0) mod 4 = 0`` and ``c - c0 >= 16``. Both bits of that step must be data bits, and in known-data mode the
-known bits of ``a[k-2..k]`` and ``b[j-2..j]`` must be valid. als_frm forms the errors from the decided
-bits (early decisions, or known bits in known-data mode) with the branch-metric expected value:
-``e1 = sat9(y1[k-1] - e1x)`` and ``e2 = sat9(y2[j] - e2x)``, where ``e1x`` and ``e2x`` are the rounded
-expected values. Every coefficient of the step's bank is then updated:
+cycles with ``(c - c0) mod 4 = 0`` and ``c - c0 >= 16``. Both bits of that step must be data bits, and in
+known-data mode the known bits of ``a[k-2..k]`` and ``b[j-2..j]`` must be valid. als_frm forms the errors
+from the decided bits (early decisions, or known bits in known-data mode) with the branch-metric expected
+value: ``e1 = sat9(y1[k-1] - e1x)`` and ``e2 = sat9(y2[j] - e2x)``, where ``e1x`` and ``e2x`` are the
+rounded expected values. Every coefficient of the step's bank is then updated:
 
 .. code-block:: text
 
@@ -268,17 +270,17 @@ therefore emits one, two or three track-2 samples, in time order. A sample at ``
    h1 = ((h2 + d1) mu) >>> 6
    r' = sat8(2 x[m] + ((171 h1 + 256) >>> 9))
 
-so ``r'`` carries one fraction bit. The timing error of cycle ``c`` is formed from the sum ``M`` over its emitted samples of
-``z[j-1] D[j] - z[j] D[j-1]``. During acquisition, the first ``ACQ_LEN`` cycles of a read,
-``z[j] = sat8((p0 r2'[j] + p1 r2'[j-1] + p2 r2'[j-2] + 64) >>> 7)`` with the pre-equalizer taps of the
-loop register, ``D[j] = +1`` when ``z[j] >= 0`` and otherwise -1, and the error is ``sat11(M)``. In
+so ``r'`` carries one fraction bit. The timing error of cycle ``c`` is formed from the sum ``M`` over its
+emitted samples of ``z[j-1] D[j] - z[j] D[j-1]``. During acquisition, the first ``ACQ_LEN`` cycles of a
+read, ``z[j] = sat8((p0 r2'[j] + p1 r2'[j-1] + p2 r2'[j-2] + 64) >>> 7)`` with the pre-equalizer taps of
+the loop register, ``D[j] = +1`` when ``z[j] >= 0`` and otherwise -1, and the error is ``sat11(M)``. In
 tracking ``z = y2``, ``D[j] = f0 B^[j] + f1 B^[j-1]`` from the early decisions of track 2, and the error is
-``sat11((M + 16) >>> 5)``. The shaped decisions remove the bias of ``-f1`` per sample that bare signs
-give. The acquisition error keeps sign decisions, because the preamble is a 2T pattern. Shaped decisions
-(``S`` and ``D``) are formed once, with the target of the bank their sample carries. The tracking gain is
+``sat11((M + 16) >>> 5)``. The shaped decisions remove the bias of ``-f1`` per sample that bare signs give.
+The acquisition error keeps sign decisions, because the preamble is a 2T pattern. Shaped decisions (``S``
+and ``D``) are formed once, with the target of the bank their sample carries. The tracking gain is
 proportional to ``f0^2 + f1^2``. The default gains assume about 1,700, and other targets need TRK_KP and
-TRK_KI scaled to match. Each source keeps
-its own history of ``z`` and decisions over the whole read, starting from zero samples and decisions of -1.
+TRK_KI scaled to match. Each source keeps its own history of ``z`` and decisions over the whole read,
+starting from zero samples and decisions of -1.
 
 The error of cycle ``c`` is applied in cycle ``c + 10`` if ``c`` was an acquisition cycle and in cycle
 ``c + 16`` otherwise, with the gain set of its mode:
@@ -292,8 +294,9 @@ The error of cycle ``c`` is applied in cycle ``c + 10`` if ``c`` was an acquisit
 An error is applied only within the read that produced it. The loop is locked (``T2_LOCK``) in tracking
 once 32 consecutive tracking errors lie within plus or minus ``LOCK_THR``, and loses lock on the first
 error outside. T2_LOCK is updated when a tracking error is applied, is cleared at the first cycle of a read
-and holds after the read ends. The accumulator arithmetic is exact while ``|w|`` stays below 1/4 bit,
-which the default gains keep with a wide margin for the errors of a locked loop. Slips of either sign must be at least 64 track-1 bits apart. A bound checker asserts this.
+and holds after the read ends. The accumulator arithmetic is exact while ``|w|`` stays below 1/4 bit, which
+the default gains keep with a wide margin for the errors of a locked loop. Slips of either sign must be at
+least 64 track-1 bits apart. A bound checker asserts this.
 
 Framing and steps (als_frm)
 ---------------------------
@@ -317,11 +320,11 @@ starting from -1 at each read. Each track runs its own framing state machine on 
    * - data
      - 36,864 data bits passed (to preamble)
 
-Mark bit 31 is the first bit written. A match on the last bit of the window is a match. The preamble count restarts at zero on entry to preamble and on every
-bit that breaks the pattern, and the bit that completes it moves the track to sync. The mark is compared
-from the next bit on, and the window counts the bits compared. The end of a read sends every track to idle.
-A track in data at that point has a truncated sector, whose last received bit is its last bit; a track in
-sync at that point has no miss.
+Mark bit 31 is the first bit written. A match on the last bit of the window is a match. The preamble count
+restarts at zero on entry to preamble and on every bit that breaks the pattern, and the bit that completes
+it moves the track to sync. The mark is compared from the next bit on, and the window counts the bits
+compared. The end of a read sends every track to idle. A track in data at that point has a truncated
+sector, whose last received bit is its last bit; a track in sync at that point has no miss.
 
 Steps are formed per intake cycle in time order. For each track-1 lane the track-2 slip step comes first
 where there is one, then the normal or track-1 slip step. A cycle forms at most three steps and at most
@@ -385,12 +388,12 @@ free bank. The bank bit is attached to every sample at the intake and travels wi
 
 A swap written in cycle ``q`` is pending from cycle ``q + 1``. It waits while the other bank is still
 draining, and in a cycle in which an APB write addressed to the other bank completes, whatever its
-response. Otherwise it is applied at the
-first cycle ``p`` at which the read gate is low, or at which both tracks' framing, as updated by the decisions of
-intake cycles up to ``p - 16``, is in idle or preamble. Samples of intake cycle ``p + 1`` and later carry
-the new bank bit. A swap therefore happens at once between reads and otherwise in a gap between the data
-fields of both tracks, so no sector of either track mixes banks. The old bank drains until the first step
-carrying the new bank has left the last pass, or until the pipeline is empty, and is then free.
+response. Otherwise it is applied at the first cycle ``p`` at which the read gate is low, or at which both
+tracks' framing, as updated by the decisions of intake cycles up to ``p - 16``, is in idle or preamble.
+Samples of intake cycle ``p + 1`` and later carry the new bank bit. A swap therefore happens at once
+between reads and otherwise in a gap between the data fields of both tracks, so no sector of either track
+mixes banks. The old bank drains until the first step carrying the new bank has left the last pass, or
+until the pipeline is empty, and is then free.
 
 Memories
 --------
