@@ -43,8 +43,8 @@ written yet.
      - serious
      - Coefficients are banked with the target and weights, the bank bit travels with every sample, LMS
        writes only its samples' bank, and an APB write to a bank in use gets PSLVERR.
-     - ``regs`` top-level test (PSLVERR and no effect on a write to the active bank); planned: swap between
-       back-to-back sectors, bit-exact
+     - ``regs`` top-level test (PSLVERR and no effect on a write to the active bank); ``swap_skew``
+       top-level test (two swaps between back-to-back sectors with different targets, bit-exact)
    * - R5
      - After a sync miss or a truncated sector nothing consumed the rest of that sector's known bits, so
        every later sector trained against the wrong bits.
@@ -109,8 +109,8 @@ written yet.
      - serious
      - A swap applies at once while the read gate is low, and otherwise only where both tracks are outside
        their data fields.
-     - swap between reads in every top-level test's set-up; planned: swap between skewed back-to-back
-       sectors
+     - swap between reads in every top-level test's set-up; ``swap_skew`` top-level test (swaps requested
+       in track 1's data field and between the two tracks' data ends at -5x10^-4)
    * - N3
      - LMS and the track-2 loop could drift against each other, moving the equalizer delay and so the
        phase bin away from the true relative phase.

@@ -312,8 +312,9 @@ Capture record
 APB timing and errors
 ~~~~~~~~~~~~~~~~~~~~~
 
-Every access takes exactly one wait state, so PREADY is high in the second cycle of the access phase and
-read data and PSLVERR are registered. PSLVERR is
+Every access takes exactly one wait state, so PREADY is high in the second cycle of the access phase. Read
+data and PSLVERR are sampled in the first cycle of the access phase and registered, and a write takes
+effect in the second. PSLVERR is
 returned for an unmapped address, a write to a bank that is active or draining, a write to the capture
 window, and a capture read while capturing. A write with an error has no effect, and a read with an error
 returns zero.

@@ -245,6 +245,36 @@ package als_top_pkg;
     endfunction
   endclass
 
+  // bank bit of every data step of one track, per data field
+  class bank_check;
+    int track;
+    int bank[$];
+    int bits[$];
+    int mixed[$];
+    longint outside = 0;
+
+    function new(int bank_track);
+      track = bank_track;
+    endfunction
+
+    function void take(int rec_lo);
+      int flags = track == 1 ? rec_lo >> 9 : rec_lo >> 12;
+      int step_bank = (rec_lo >> 6) & 1;
+      if ((flags & 1) == 0) return;
+      if ((flags & 2) != 0) begin
+        bank.push_back(step_bank);
+        bits.push_back(0);
+        mixed.push_back(0);
+      end
+      if (bank.size() == 0) begin
+        outside++;
+        return;
+      end
+      bits[bank.size()-1]++;
+      if (step_bank != bank[bank.size()-1]) mixed[bank.size()-1]++;
+    endfunction
+  endclass
+
   // written sectors expected on one stream
   typedef struct {
     int first_bit;

@@ -40,6 +40,13 @@ module als_top_tb;
   localparam int FIR_COEFFICIENTS = 48;
   localparam int unsigned STICKY_OVFL1 = 32'h400;
   localparam int unsigned STICKY_OVFL2 = 32'h800;
+  localparam int SWAP_SECTORS = 3;
+  localparam int BANK_FREE = 0;
+  localparam int BANK_ACTIVE = 1;
+  localparam int BANK_DRAINING = 2;
+  localparam int STATUS_POLL_CYCLES = 1;
+  localparam longint SWAP_WAIT_CYCLES = 24000;
+  localparam longint MIN_SKEW_CYCLES = 4;
 
   // ports
   logic        clk = 0;
@@ -147,6 +154,9 @@ module als_top_tb;
   int unsigned loaded_bank[int];
   known_check known1;
   known_check known2;
+  bank_check banks1;
+  bank_check banks2;
+  bit swap_test = 0;
   int miss1_sector = -1;
   longint stall_resume = -1;
 
@@ -206,9 +216,13 @@ module als_top_tb;
   int apb_issued = 0;
   int apb_completed = 0;
   int apb_waits = 0;
+  int unsigned apb_sampled = 0;
+  int unsigned apb_sampled_mask = 0;
+  int apb_sampled_error = 0;
   longint apb_first_setup = -1;
   longint apb_writes = 0;
   longint apb_reads = 0;
+  longint write_done_cycle = -1;
 
   // port monitors
   bit pending[1:2] = '{0, 0};
@@ -275,15 +289,16 @@ module als_top_tb;
     if (apb_current.write) begin
       bit expected_error = write_error(apb_current.addr);
       apb_writes++;
+      write_done_cycle = cycle;
       if (pslverr_o !== expected_error)
         fail($sformatf(
              "apb write %04h pslverr %0b, expected %0b", apb_current.addr, pslverr_o, expected_error
              ));
       if (pslverr_o === 1'b0) als_mdl_apb_write(model, apb_current.addr, apb_current.data);
     end else begin
-      int model_error = 0;
-      int unsigned expected = als_mdl_apb_read(model, apb_current.addr, model_error);
-      int unsigned mask = als_mdl_apb_mask(model, apb_current.addr);
+      int model_error = apb_sampled_error;
+      int unsigned expected = apb_sampled;
+      int unsigned mask = apb_sampled_mask;
       apb_reads++;
       if (pslverr_o === 1'b1 && prdata_o !== 32'h0)
         fail($sformatf("apb read %04h with error returns %08h", apb_current.addr, prdata_o));
@@ -293,11 +308,12 @@ module als_top_tb;
                "apb read %04h pslverr %0b, model %0d", apb_current.addr, pslverr_o, model_error));
         if (((prdata_o ^ expected) & mask) != 0)
           fail($sformatf(
-               "apb read %04h returns %08h, model %08h under mask %08h",
+               "apb read %04h returns %08h, model %08h under mask %08h, completing in cycle %0d",
                apb_current.addr,
                prdata_o,
                expected,
-               mask
+               mask,
+               cycle
                ));
       end
     end
@@ -403,6 +419,8 @@ module als_top_tb;
       steps++;
       if (known1 != null) known1.take(rec_lo);
       if (known2 != null) known2.take(rec_lo);
+      if (banks1 != null) banks1.take(rec_lo);
+      if (banks2 != null) banks2.take(rec_lo);
       if ((rec_lo & 3) == 1) slips2++;
       if ((rec_lo & 3) == 2) slips1++;
     end
@@ -426,7 +444,14 @@ module als_top_tb;
 
     if (psel_i && penable_i) begin
       if (pready_o === 1'b1) apb_complete();
-      else apb_waits++;
+      else begin
+        // read data is sampled in the first cycle of the access phase
+        if (apb_waits == 0 && !apb_current.write) begin
+          apb_sampled = als_mdl_apb_read(model, apb_current.addr, apb_sampled_error);
+          apb_sampled_mask = als_mdl_apb_mask(model, apb_current.addr);
+        end
+        apb_waits++;
+      end
     end
 
     if (kd1_valid_i && kd1_ready_o === 1'b1) begin
@@ -826,6 +851,7 @@ module als_top_tb;
         check_drop_rule(drops2, STICKY_OVFL2, end_drop2, end_ends2);
       end
       if (test_name == "zero_noise_offset" && slips1 + slips2 == 0) fail("no slip step in the run");
+      if (swap_test) check_swap_banks();
       if (reset_read >= 0 && resets != 1)
         fail($sformatf("%0d resets under traffic, expected 1", resets));
       if (te_compared == 0) fail("no te word was compared");
@@ -981,6 +1007,15 @@ module als_top_tb;
         ctrl_mode = CTRL_LMS_EN | CTRL_LMS_KD;
         noisy_channel = 1;
         note = "known-data lms over two full sectors, track-2 known data stalled mid-sector, default noise";
+      end
+      "swap_skew": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", -5.0e-4);
+        plan_full_sectors(SWAP_SECTORS);
+        banks1 = new(1);
+        banks2 = new(2);
+        swap_test = 1;
+        note = "three full sectors at -5e-4, swaps in the first data field and in the skew after the second";
       end
       "regs": begin
         window_t window;
@@ -1227,6 +1262,137 @@ module als_top_tb;
     drops2 = new(stream2);
   endtask
 
+  // bank swaps against the skew between the tracks' data fields
+  int sector_bank[SWAP_SECTORS] = '{1, 0, 1};
+  longint swap_written[$];
+  longint swap_seen[$];
+
+  function automatic int bank_state(int unsigned status, int bank);
+    return int'((status >> (4 + 2 * bank)) & 3);
+  endfunction
+
+  task automatic wait_bank_free(int bank);
+    int unsigned status = 0;
+    for (int poll = 0; poll < 64; poll++) begin
+      apb_read(REG_STATUS, status);
+      if (bank_state(status, bank) == BANK_FREE) return;
+    end
+    fail($sformatf("bank %0d never free, status %08h", bank, status));
+  endtask
+
+  // bank 0 takes the loaded coefficients with every own target tap one lsb higher, so the banks'
+  // branch metrics differ and a swap in the wrong cycle changes the llrs
+  task automatic load_bank0_skewed();
+    if (!loaded_bank.exists('h100)) fail("the loaded bank has no own target");
+    foreach (loaded_bank[offset]) begin
+      int unsigned value = loaded_bank[offset];
+      if (offset == 'h100) for (int tap = 0; tap < 4; tap++) value[8*tap+:8] = value[8*tap+:8] + 8'd1;
+      apb_post(1, BANK0_BASE + offset, value);
+    end
+    apb_drain();
+  endtask
+
+  // swap written in intake cycle at, then status polled until the old bank is free
+  task automatic swap_at(longint at, int new_bank);
+    int unsigned status = 0;
+    int old_bank = 1 - new_bank;
+    bit pending_seen = 0;
+    bit draining_seen = 0;
+    bit free_seen = 0;
+    longint limit = at + SWAP_WAIT_CYCLES;
+    if (cycle > at - 3) fail($sformatf("swap due at cycle %0d requested late at cycle %0d", at, cycle));
+    while (cycle < at - 3) @(negedge clk);
+    apb_post(1, REG_CTRL, CTRL_SWAP);
+    apb_drain();
+    swap_written.push_back(write_done_cycle);
+    if (write_done_cycle != at)
+      fail($sformatf("swap written in cycle %0d, planned for %0d", write_done_cycle, at));
+
+    // the first read follows the write at once, because the second swap can apply within 30 cycles
+    while (!free_seen && cycle < limit) begin
+      apb_read(REG_STATUS, status);
+      if (((status >> 2) & 1) != new_bank) begin
+        if ((status & 8) != 0) pending_seen = 1;
+        repeat (STATUS_POLL_CYCLES) @(negedge clk);
+        continue;
+      end
+      if (swap_seen.size() < swap_written.size()) swap_seen.push_back(cycle);
+      if ((status & 8) != 0) fail($sformatf("swap still pending with bank %0d active", new_bank));
+      if (bank_state(status, new_bank) != BANK_ACTIVE)
+        fail($sformatf("bank %0d active in status %08h without its active state", new_bank, status));
+      case (bank_state(status, old_bank))
+        BANK_DRAINING: draining_seen = 1;
+        BANK_FREE: free_seen = 1;
+        default: fail($sformatf("bank %0d in state %0d after the swap", old_bank, bank_state(status, old_bank)));
+      endcase
+      if (!free_seen) repeat (STATUS_POLL_CYCLES) @(negedge clk);
+    end
+    if (!pending_seen) fail($sformatf("swap to bank %0d never seen pending", new_bank));
+    if (!draining_seen) fail($sformatf("bank %0d never seen draining after the swap", old_bank));
+    if (!free_seen) fail($sformatf("bank %0d not free %0d cycles after the swap", old_bank, SWAP_WAIT_CYCLES));
+  endtask
+
+  function automatic longint data_end(int sector);
+    return sector_start(sector, SECTOR_DATA_BITS) + HEADER_SPAN + longint'(SECTOR_DATA_BITS);
+  endfunction
+
+  task automatic run_swaps();
+    longint track1_end;
+    longint track2_end;
+
+    // in the middle of track 1's first data field
+    swap_at(cycle_of_index(sector_start(0, SECTOR_DATA_BITS) + HEADER_SPAN + longint'(SECTOR_DATA_BITS) / 2), 0);
+
+    // between the ends of the two tracks' second data fields
+    track1_end = cycle_of_index(data_end(1));
+    track2_end = cycle_of_index(longint'($ceil(als_chan_t2_instant(chan, data_end(1)))));
+    if (track2_end - track1_end < MIN_SKEW_CYCLES)
+      fail($sformatf("track 2's data field ends %0d cycles after track 1's", track2_end - track1_end));
+    swap_at((track1_end + track2_end) / 2, 1);
+    note = $sformatf(
+        "%s, swaps written in cycles %0d and %0d and seen from %0d and %0d, second data fields end in %0d and %0d",
+        note,
+        swap_written[0],
+        swap_written[1],
+        swap_seen.size() > 0 ? swap_seen[0] : -1,
+        swap_seen.size() > 1 ? swap_seen[1] : -1,
+        track1_end,
+        track2_end
+    );
+  endtask
+
+  // every data field of the model's steps on one bank, the one in use when the field began
+  task automatic check_bank_fields(bank_check banks);
+    if (banks.bank.size() != SWAP_SECTORS || banks.outside != 0) begin
+      fail($sformatf(
+           "track %0d: model steps hold %0d data fields and %0d steps outside them, expected %0d",
+           banks.track,
+           banks.bank.size(),
+           banks.outside,
+           SWAP_SECTORS
+           ));
+      return;
+    end
+    for (int sector = 0; sector < SWAP_SECTORS; sector++)
+      if (banks.bank[sector] != sector_bank[sector] || banks.mixed[sector] != 0 ||
+          banks.bits[sector] != SECTOR_DATA_BITS)
+        fail($sformatf(
+             "track %0d: sector %0d has %0d data steps on bank %0d with %0d on the other, expected bank %0d",
+             banks.track,
+             sector,
+             banks.bits[sector],
+             banks.bank[sector],
+             banks.mixed[sector],
+             sector_bank[sector]
+             ));
+  endtask
+
+  task automatic check_swap_banks();
+    if (swap_written.size() != 2) fail($sformatf("%0d swaps written, expected 2", swap_written.size()));
+    check_bank_fields(banks1);
+    check_bank_fields(banks2);
+  endtask
+
   initial begin
     static int unsigned value = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "zero_noise";
@@ -1260,6 +1426,10 @@ module als_top_tb;
       apb_read(REG_ID, value);
     end
     load_bank();
+    if (swap_test) begin
+      wait_bank_free(0);
+      load_bank0_skewed();
+    end
     if (ctrl_mode != 0) apb_post(1, REG_CTRL, ctrl_mode);
     if (test_name == "regs") begin
       apb_post(1, REG_SYNC1, BAD_MARK);
@@ -1269,6 +1439,7 @@ module als_top_tb;
     start_channel();
     if (overflow_test) plan_stall();
     if (test_name == "kd_underrun") plan_kd_stall();
+    if (swap_test) run_swaps();
     if (reset_read >= 0) begin
       reset_at = cycle_of_index((windows[0].start + windows[0].stop) / 2) + LATENCY;
       while (cycle < reset_at) @(posedge clk);

@@ -58,7 +58,8 @@ coefficients and 2-D target) comes from `dv/scripts/fit_targets.py` on channel s
 
 | result | figure | make target |
 |---|---|---|
-| top-level tests against the bit-exact model | 11 of 11 pass: every beat, due cycle and timing-error word bit-exact | `make test-top` |
+| top-level tests against the bit-exact model | 12 of 12 pass: every beat, due cycle and timing-error word bit-exact | `make test-top` |
+| bank swaps between back-to-back sectors at -5x10^-4 | both swaps land between the data fields of both tracks, no sector mixes banks | `make test-top` (`swap_skew`) |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4 (15 track-2 slips), 0 bit errors | `make test-top` |
 | fixed latency | every beat of an unstalled sink at its due time on track 1, track 2 at most 9 cycles behind it at +5x10^-4 | `make test-top` (`lms_dd`) |
 | LMS | decision-directed and known-data runs over full sectors bit-exact, main taps of F11 and F22 unchanged | `make test-top` |
@@ -84,12 +85,13 @@ coefficients and 2-D target) comes from `dv/scripts/fit_targets.py` on channel s
   -5x10^-4 because the default tracking gains assume a target energy of about 1,700. The check stays in and
   is listed in `dv/tests/known_failures.txt`.
 - Not done yet: the read-length limit and a read past it, the per-beat latency histogram, track-2 lock
-  time and RMS phase error measured on the RTL, the bank swap between back-to-back sectors, the per-port
+  time and RMS phase error measured on the RTL, the per-port
   reset rules beyond the `reset_traffic` test, synthesis (`make synth`), coverage, formal proofs and
   layout.
 - The mutants of als_eq, als_frm, als_out and als_csr are drawn and join CI with the full design. A first
-  run outside CI killed M7 to M10 (als_out), and M21 to M23 (als_eq) survived; they have no test or proof
-  yet.
+  run outside CI killed M7 to M12, M14, M15 and M21. M13 (als_csr, a counter clear) survived, and M22 and
+  M23 (als_eq) survived against the earlier list of seven top-level tests and were not run again. M24 to
+  M30 have not been run.
 - The latency budget of the two-pass pipeline is 433 cycles with the stage depths measured so far, which
   leaves 157 cycles at the default latency of 590 against the 160 that the read-length limit of 320 surplus
   steps needs.
