@@ -68,7 +68,7 @@ coefficients and 2-D target) comes from `dv/scripts/fit_targets.py` on channel s
 | reference model self-test | 1,547 checks, 1 known failure (below) | `make test-model` |
 | channel self-test | 14 of 14 checks | `make test-chan` |
 | mutants of the detector and timing loop | 11 rows: 8 killed, 1 proved equivalent (M17), 2 waived with reasons (M4, M18) | `make mutants-ci` |
-| full `.ci/run` on a clean clone with an empty HOME | passes in 8 min 34 s on 8 cores | `.ci/run` |
+| full `.ci/run` on a clean clone with an empty HOME | passes in 8 min 29 s on 8 cores | `.ci/run` |
 
 ## Known issues
 
