@@ -18,11 +18,13 @@ detected by a 16-state max-log-MAP pass.
    known bits --> als_frm: decisions, framing, step former, step fifo, alignment fifos
                      | steps (2/cycle)
                      v
-                 als_det pass 1 --> als_out --> axis track 1, axis track 2
+                 als_det pass 1 --> als_nnp (y - n) --> als_det pass 2 --> als_out --> axis t1, t2
    apb4 --> als_csr: registers, banks, capture (configures every unit)
 
-The perceptron noise predictor (als_nnp) and the second detector pass are specified below but are not
-part of the current build; als_out takes the LLRs of pass 1.
+The steps leave pass 1 with their LLRs, pick up their samples from the first alignment FIFO, and enter
+the perceptron noise predictor (als_nnp). It estimates the noise in both samples of every step from the
+samples and LLRs of five neighbouring steps and passes the step on with the estimate subtracted. A second
+instance of the detector pass (pass 2) detects the cleaned steps, and als_out takes its LLRs.
 
 Units
 -----
@@ -41,7 +43,10 @@ Units
      - early decisions, preamble and sync detection, step forming, step FIFO, padding, known data,
        LMS errors, alignment FIFOs
    * - als_det
-     - one max-log-MAP pass with two window engines
+     - one max-log-MAP pass with two window engines, instantiated as pass 1 and pass 2
+   * - als_nnp
+     - the perceptron noise predictor, its input window and the samples of its steps on their way to
+       pass 2
    * - als_out
      - LLR scaling, per-track unpacking and packing, fixed latency, output buffers and overflow rule
    * - als_csr
@@ -345,9 +350,84 @@ sector's own first beat was never consumed (a sync miss, or an empty or non-firs
 is discarded as well. An underrun while
 known-data LMS is enabled sets the sticky underrun bit.
 
-The first alignment FIFO (512 x 16 bits) holds the two samples of every issued step until pass 1 has
-delivered that step's LLRs. The second (64 x 16) holds them again until the noise predictor delivers its
-estimate. Both are order-preserving.
+The alignment FIFO (512 x 16 bits) holds the two samples of every issued step until pass 1 has
+delivered that step's LLRs, in order. From there the samples travel with the noise predictor's pipeline.
+
+Noise predictor (als_nnp)
+-------------------------
+
+The predictor takes the steps in the order in which they leave pass 1, each with its record, its two
+pass-1 LLRs and its two samples from the first alignment FIFO. For step ``k`` it forms 20 inputs from the
+five steps ``k - 2`` to ``k + 2`` of the same read and evaluates a perceptron of four hidden layers of eight
+neurons and two linear outputs, which are the noise estimates ``n1`` and ``n2`` of the step's samples. The
+step then leaves for pass 2 with its record unchanged and its samples replaced:
+
+.. code-block:: text
+
+   normal step:   y1' = sat8(y1 - n1)   y2' = sat8(y2 - n2)
+   slip2 step:    y1' = 0               y2' = sat8(y2 - n2)
+   slip1 step:    y1' = sat8(y1 - n1)   y2' = 0
+   padding step:  y1' = 0               y2' = 0
+
+Inputs are numbered ``i = 0..19``. With ``d = -2..2`` the offset of a neighbour from step ``k``:
+
+.. code-block:: text
+
+   x[2 + d]  = y1 of step k + d          x[12 + d] = sat8(L1 >>> LLR_SHIFT) of step k + d
+   x[7 + d]  = y2 of step k + d          x[17 + d] = sat8(L2 >>> LLR_SHIFT) of step k + d
+
+where ``L1`` and ``L2`` are the 14-bit pass-1 LLRs. Both inputs of a track are zero for a step that does
+not advance that track, and all four are zero for a padding step and for a neighbour outside the read of
+step ``k`` (before its first step or after its last real step). Every weight, bias and shift of a step is
+taken from the bank that the step's own bank bit names.
+
+Weights, biases and activations are 8-bit signed. Weight ``n`` and bias ``m`` of the bank layout are
+placed as follows, for neuron ``j = 0..7`` of hidden layer ``l = 1..4`` and output ``o = 0, 1``:
+
+.. code-block:: text
+
+   layer 1:       w[20 j + i]                 i = 0..19    bias b[j]
+   layer l > 1:   w[160 + 64 (l - 2) + 8 j + i]  i = 0..7  bias b[8 (l - 1) + j]
+   output:        w[352 + 8 o + i]            i = 0..7     bias b[32 + o]
+
+Each neuron sums its products exactly in a 21-bit accumulator, which cannot overflow with 8-bit operands,
+then rounds, shifts, adds its bias and saturates:
+
+.. code-block:: text
+
+   acc = sum_i w x                                        (21 bits)
+   u   = sat8(((acc + r(S)) >>> S) + b)                   r(S) = 2^(S-1) for S > 0, else 0
+   hidden neuron:  h = tanh_pl(u)     S = L1_SHIFT in layer 1, HID_SHIFT in layers 2 to 4
+   output o:       n(o+1) = u         S = OUT_SHIFT
+
+The hidden activations ``h`` are in units of 1/128 and ``u`` at a hidden neuron is in units of 1/32, so
+the activation covers inputs from -4 to +4. ``tanh_pl`` is a 32-segment piecewise-linear table over that
+range:
+
+.. code-block:: text
+
+   T[s]      = round(127 tanh(s / 4))        s = -16..16, halves rounded away from zero
+   s         = u >>> 3                       off = u & 7
+   tanh_pl(u) = T[s] + (((T[s+1] - T[s]) off + 4) >>> 3)
+
+The table is the only generated RTL and is written by its generator script. The estimates are in units of
+the sample. All weights, biases and shifts zero, which is their reset value, gives zero estimates, so
+pass 2 then repeats pass 1 exactly.
+
+A step can be evaluated once the step two places later has left pass 1, or at once when the step lies two
+or more steps after the last real step of its read. Padding steps follow every read, so no step waits for
+the next read. The samples and records of the five steps of the window travel with the perceptron's
+pipeline to its output. This matched store replaces a second alignment FIFO, because the window holds the
+samples already. Steps leave the predictor in order, at most two per cycle, with lane 1 valid only with
+lane 0, ``ALS_NNP_LAT`` cycles after they can be evaluated.
+
+Second pass
+~~~~~~~~~~~
+
+Pass 2 is a second instance of the detector pass with the same arithmetic, window schedule and target,
+fed with the cleaned steps. Every step leaves it exactly once and in order, padding and look-ahead
+included, and als_out takes its LLRs. A bank's draining ends when the first step carrying the other bank
+has left pass 2.
 
 Output (als_out)
 ----------------
@@ -422,9 +502,12 @@ Memories
    * - step FIFO
      - 512 step records
      - 1R1W RAM
-   * - alignment FIFOs
-     - 512 x 16 and 64 x 16 bits
-     - 1R1W RAM and flops
+   * - alignment FIFO
+     - 512 x 16 bits
+     - 1R1W RAM
+   * - perceptron window and matched store
+     - 2 lanes x pipeline depth x 47 bits
+     - flops
    * - output buffers, per track
      - 256 beats
      - 1R1W RAM
@@ -450,8 +533,8 @@ Latency budget
      - 8
    * - pass 1 (schedule 176, step buffer, branch metrics, LLR stage and output 13)
      - 189
-   * - noise predictor
-     - 28
+   * - noise predictor, with the wait for step k + 2
+     - 20 at most
    * - pass 2
      - 189
    * - scaling, packing and the output buffer

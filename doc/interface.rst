@@ -68,10 +68,14 @@ Ports
      - in
      - 32
      - write data
-   * - pstrb_i, pprot_i
+   * - pstrb_i
      - in
-     - 4, 3
-     - accepted and ignored; every write is a full word
+     - 4
+     - write strobes; a write with any strobe low is refused with PSLVERR and has no effect
+   * - pprot_i
+     - in
+     - 3
+     - accepted and ignored
    * - pready_o
      - out
      - 1
@@ -280,6 +284,8 @@ Bank layout
      - perceptron weight ``n``, bits 7:0 signed
    * - 0xA00 + 4 n, n < 34
      - perceptron bias ``n``, bits 7:0 signed
+   * - 0xB00
+     - perceptron shifts: [3:0] LLR_SHIFT, [7:4] L1_SHIFT, [11:8] HID_SHIFT, [15:12] OUT_SHIFT
 
 Every other offset in a bank window is unmapped. A write of a coefficient sets the top ten bits of its
 LMS accumulator and clears the eight fraction bits.
@@ -315,8 +321,9 @@ APB timing and errors
 Every access takes exactly one wait state, so PREADY is high in the second cycle of the access phase. Read
 data and PSLVERR are sampled in the first cycle of the access phase and registered, and a write takes
 effect in the second. PSLVERR is
-returned for an unmapped address, a write to a bank that is active or draining, a write to the capture
-window, and a capture read while capturing. A write with an error has no effect, and a read with an error
+returned for an unmapped address, a write with any of ``pstrb_i`` low, a write to a bank that is active
+or draining, a write to the capture window, and a capture read while capturing. Partial writes are refused
+rather than merged because every register and bank word has fields that a byte lane would split. A write with an error has no effect, and a read with an error
 returns zero.
 
 Where requests meet
@@ -416,11 +423,22 @@ the intake register of the samples concerned.
    * - als_frm to als_det
      - frm_step_vld (2), frm_step (2 x 47)
      - issued steps, lane 0 first, lane 1 valid only with lane 0
-   * - als_det to als_out
+   * - als_det pass 1 to als_nnp, als_frm
      - det_vld (2), det_rec (2 x 31), det_llr1, det_llr2 (2 x 14)
-     - steps leaving the pass in order with their LLRs
+     - steps leaving pass 1 in order with their LLRs
+   * - als_frm to als_nnp
+     - frm_al1_vld (2), frm_al1_y (2 x 16)
+     - the samples of the steps on det_vld, in the same cycle, y1 in the low byte
+   * - als_nnp to als_det pass 2
+     - nnp_step_vld (2), nnp_step (2 x 47)
+     - cleaned steps in step record format, lane 1 valid only with lane 0
+   * - als_det pass 2 to als_out, als_csr
+     - det2_vld (2), det2_rec (2 x 31), det2_llr1, det2_llr2 (2 x 14)
+     - steps leaving pass 2 in order with their LLRs
    * - als_csr to units
-     - configuration fields, both banks' targets, the bank bit for new samples
+     - configuration fields, both banks' targets, both banks' perceptron weights, biases and shifts
+       (csr_nn0, csr_nn1 of 402 bytes, weight ``n`` in byte ``n`` and bias ``m`` in byte ``368 + m``;
+       csr_nns0, csr_nns1 of 16 bits), the bank bit for new samples
      - 
    * - units to als_csr
      - event pulses and counts for the sticky bits and counters, framing states, lock

@@ -95,7 +95,6 @@ localparam integer ALS_SYNC_W = 32;
 localparam integer ALS_KD_FIFO_BITS = 64;
 localparam integer ALS_STEP_FIFO_DEPTH = 512;
 localparam integer ALS_ALIGN1_DEPTH = 512;
-localparam integer ALS_ALIGN2_DEPTH = 64;
 
 // framing states
 localparam [1:0] ALS_FS_IDLE = 2'd0;
@@ -115,6 +114,12 @@ localparam integer ALS_NN_LAYERS = 4;
 localparam integer ALS_NN_OUT = 2;
 localparam integer ALS_NN_W_NUM = 368;
 localparam integer ALS_NN_B_NUM = 34;
+localparam integer ALS_NN_NUM = ALS_NN_W_NUM + ALS_NN_B_NUM;
+localparam integer ALS_NN_ACC_W = 21;
+localparam integer ALS_NN_ACT_W = 8;
+localparam integer ALS_NN_SHIFT_W = 16;
+localparam integer ALS_NN_TANH_SEG = 32;
+localparam integer ALS_NNP_LAT = 20;
 
 // apb and registers
 localparam integer ALS_APB_AW = 16;
