@@ -6,4 +6,5 @@
 -f rtl/frm/frm.f
 -f rtl/det/det.f
 -f rtl/out/out.f
+-f rtl/nnp/nnp.f
 -f rtl/top/top.f
