@@ -31,9 +31,8 @@ module als_nnp_layer #(
   // wide enough for the bias shifted up by 15 on top of the 21-bit accumulator
   localparam integer SUM_W = 24;
   localparam integer ROWS = IN_NUM + 1;
-  localparam integer STG_TREE = TREE_STAGE;
-  localparam integer STG_ADD = STG_TREE + 1;
-  localparam integer DEPTH = STG_ADD + 1 + TANH;
+  localparam integer STG_SUM = TREE_STAGE + 1;
+  localparam integer DEPTH = STG_SUM + 1 + TANH;
   localparam signed [SUM_W-1:0] ACT_MAX = 127;
   localparam signed [SUM_W-1:0] ACT_MIN = -128;
 
@@ -51,50 +50,38 @@ module als_nnp_layer #(
     end
   end
 
-  wire bank_tree = (TREE_STAGE != 0) ? bank_q[0] : bank_i;
-  wire bank_add = bank_q[STG_TREE];
-  wire [3:0] shift_tree = bank_tree ? shift1_i : shift0_i;
-  wire [3:0] shift_add = bank_add ? shift1_i : shift0_i;
   wire [IN_NUM*OUT_NUM*8-1:0] weight = bank_i ? weight1_i : weight0_i;
-  wire [OUT_NUM*8-1:0] bias = bank_tree ? bias1_i : bias0_i;
+  wire [OUT_NUM*8-1:0] bias = bank_i ? bias1_i : bias0_i;
+  wire [3:0] shift_prod = bank_i ? shift1_i : shift0_i;
+  wire [3:0] shift_act = bank_q[STG_SUM] ? shift1_i : shift0_i;
 
   // bias row, scaled up so it can join the sum ahead of the shift, with the rounding bit below it
-  wire [SUM_W-1:0] round_row = ({{(SUM_W - 1) {1'b0}}, 1'b1} << shift_tree) >> 1;
+  wire [SUM_W-1:0] round_row = ({{(SUM_W - 1) {1'b0}}, 1'b1} << shift_prod) >> 1;
 
   genvar j;
   genvar i;
   generate
     for (j = 0; j < OUT_NUM; j = j + 1) begin : g_neuron
 
-      // products
-      wire [IN_NUM*PROD_W-1:0] prod;
+      // products and bias row
+      wire [ACT_W-1:0] bias_j = bias[j*ACT_W+:ACT_W];
+      reg [IN_NUM*PROD_W-1:0] prod_q;
+      reg [SUM_W-1:0] bias_q;
       for (i = 0; i < IN_NUM; i = i + 1) begin : g_prod
-        assign prod[i*PROD_W+:PROD_W] = $signed(
-            x_i[i*ACT_W+:ACT_W]
-        ) * $signed(
-            weight[(j*IN_NUM+i)*ACT_W+:ACT_W]
-        );
-      end
-
-      wire [IN_NUM*PROD_W-1:0] prod_tree;
-      if (TREE_STAGE != 0) begin : g_prod_reg
-        reg [IN_NUM*PROD_W-1:0] prod_q;
         always @(posedge clk) begin
-          prod_q <= prod;
+          prod_q[i*PROD_W+:PROD_W] <= $signed(x_i[i*ACT_W+:ACT_W]) *
+              $signed(weight[(j*IN_NUM+i)*ACT_W+:ACT_W]);
         end
-        assign prod_tree = prod_q;
-      end else begin : g_prod_wire
-        assign prod_tree = prod;
+      end
+      always @(posedge clk) begin
+        bias_q <= ({{(SUM_W - ACT_W) {bias_j[ACT_W-1]}}, bias_j} << shift_prod) | round_row;
       end
 
       // carry-save tree
-      wire [ACT_W-1:0] bias_j = bias[j*ACT_W+:ACT_W];
-      wire [SUM_W-1:0] bias_row = ({{(SUM_W - ACT_W) {bias_j[ACT_W-1]}}, bias_j} << shift_tree) |
-          round_row;
       wire [ROWS*SUM_W-1:0] rows;
-      assign rows[IN_NUM*SUM_W+:SUM_W] = bias_row;
+      assign rows[IN_NUM*SUM_W+:SUM_W] = bias_q;
       for (i = 0; i < IN_NUM; i = i + 1) begin : g_row
-        wire [PROD_W-1:0] p = prod_tree[i*PROD_W+:PROD_W];
+        wire [PROD_W-1:0] p = prod_q[i*PROD_W+:PROD_W];
         assign rows[i*SUM_W+:SUM_W] = {{(SUM_W - PROD_W) {p[PROD_W-1]}}, p};
       end
 
@@ -109,28 +96,48 @@ module als_nnp_layer #(
           .carry_o(carry)
       );
 
-      reg [SUM_W-1:0] sum_q;
-      reg [SUM_W-1:0] carry_q;
-      always @(posedge clk) begin
-        sum_q   <= sum;
-        carry_q <= carry;
+      // final add, after a register stage on the wide first layer
+      wire [SUM_W-1:0] sum_add;
+      wire [SUM_W-1:0] carry_add;
+      if (TREE_STAGE != 0) begin : g_tree_reg
+        reg [SUM_W-1:0] sum_q;
+        reg [SUM_W-1:0] carry_q;
+        always @(posedge clk) begin
+          sum_q   <= sum;
+          carry_q <= carry;
+        end
+        assign sum_add   = sum_q;
+        assign carry_add = carry_q;
+      end else begin : g_tree_wire
+        assign sum_add   = sum;
+        assign carry_add = carry;
       end
 
-      // add, shift, saturate
-      wire signed [SUM_W-1:0] total = $signed(sum_q + carry_q) >>> shift_add;
-      wire [ACT_W-1:0] u = (total > ACT_MAX) ? 8'h7f : (total < ACT_MIN) ? 8'h80 : total[ACT_W-1:0];
+      wire [SUM_W-1:0] total;
+      als_nnp_add #(
+          .W(SUM_W)
+      ) u_add (
+          .a_i  (sum_add),
+          .b_i  (carry_add),
+          .sum_o(total)
+      );
 
-      reg [ACT_W-1:0] u_q;
+      reg [SUM_W-1:0] total_q;
       always @(posedge clk) begin
-        u_q <= u;
+        total_q <= total;
       end
 
-      // activation
+      // shift, saturate
+      wire signed [SUM_W-1:0] scaled = $signed(total_q) >>> shift_act;
+      wire [ACT_W-1:0] u = (scaled > ACT_MAX) ? 8'h7f : (scaled < ACT_MIN) ? 8'h80 :
+          scaled[ACT_W-1:0];
+
+      // activation, or the linear output straight to the caller
       if (TANH != 0) begin : g_tanh
         wire [ACT_W-1:0] h;
         reg  [ACT_W-1:0] h_q;
         als_nnp_tanh u_tanh (
-            .u_i(u_q),
+            .u_i(u),
             .h_o(h)
         );
         always @(posedge clk) begin
@@ -138,7 +145,7 @@ module als_nnp_layer #(
         end
         assign y_o[j*ACT_W+:ACT_W] = h_q;
       end else begin : g_linear
-        assign y_o[j*ACT_W+:ACT_W] = u_q;
+        assign y_o[j*ACT_W+:ACT_W] = u;
       end
     end
   endgenerate
