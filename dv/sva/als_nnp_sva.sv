@@ -90,7 +90,7 @@ module als_nnp_sva (
       for (int n = 0; n < 2; n++) begin
         step = det_vld_i[n] && det_vld_i[0];
         if (moved && (step || (idle(newest) && idle(older)))) begin
-          if (older.vld) flight.push_back('{rec: older.rec, due: cycle + LAT});
+          if (older.vld) flight.push_back('{rec: older.rec, due: cycle + longint'(LAT)});
           older = newest;
           newest.vld = step;
           newest.rec = det_rec_i[n*REC_W+:REC_W];
