@@ -30,19 +30,18 @@ module als_nnp_lane (
   localparam integer SH_HID = 4;
   localparam integer SH_OUT = 8;
   // stages from the window register to the estimates
-  localparam integer DEPTH = 15;
+  localparam integer DEPTH = 14;
 
-  // first hidden layer, with its own tree stage for 21 rows
+  // first hidden layer
   wire vld_l1;
   wire bank_l1;
   wire [HID_W-1:0] h_l1;
   wire busy_l1;
 
   als_nnp_layer #(
-      .IN_NUM    (ALS_NN_IN),
-      .OUT_NUM   (ALS_NN_HID),
-      .TREE_STAGE(1),
-      .TANH      (1)
+      .IN_NUM (ALS_NN_IN),
+      .OUT_NUM(ALS_NN_HID),
+      .TANH   (1)
   ) u_layer1 (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -77,10 +76,9 @@ module als_nnp_lane (
       localparam integer W_BASE = L1_WEIGHTS + (l - 1) * HID_WEIGHTS;
       localparam integer B_BASE = BIAS_BASE + l * ALS_NN_HID;
       als_nnp_layer #(
-          .IN_NUM    (ALS_NN_HID),
-          .OUT_NUM   (ALS_NN_HID),
-          .TREE_STAGE(0),
-          .TANH      (1)
+          .IN_NUM (ALS_NN_HID),
+          .OUT_NUM(ALS_NN_HID),
+          .TANH   (1)
       ) u_layer (
           .clk      (clk),
           .rst_n    (rst_n),
@@ -110,10 +108,9 @@ module als_nnp_lane (
   // the estimates need no bank bit after the last layer
   /* verilator lint_off PINCONNECTEMPTY */
   als_nnp_layer #(
-      .IN_NUM    (ALS_NN_HID),
-      .OUT_NUM   (ALS_NN_OUT),
-      .TREE_STAGE(0),
-      .TANH      (0)
+      .IN_NUM (ALS_NN_HID),
+      .OUT_NUM(ALS_NN_OUT),
+      .TANH   (0)
   ) u_output (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -1,7 +1,6 @@
 module als_nnp_layer #(
     parameter integer IN_NUM = 8,
     parameter integer OUT_NUM = 8,
-    parameter integer TREE_STAGE = 0,
     parameter integer TANH = 1
 ) (
     input wire clk,
@@ -31,7 +30,7 @@ module als_nnp_layer #(
   // wide enough for the bias shifted up by 15 on top of the 21-bit accumulator
   localparam integer SUM_W = 24;
   localparam integer ROWS = IN_NUM + 1;
-  localparam integer STG_SUM = TREE_STAGE + 1;
+  localparam integer STG_SUM = 1;
   localparam integer DEPTH = STG_SUM + 1 + TANH;
   localparam signed [SUM_W-1:0] ACT_MAX = 127;
   localparam signed [SUM_W-1:0] ACT_MIN = -128;
@@ -96,29 +95,13 @@ module als_nnp_layer #(
           .carry_o(carry)
       );
 
-      // final add, after a register stage on the wide first layer
-      wire [SUM_W-1:0] sum_add;
-      wire [SUM_W-1:0] carry_add;
-      if (TREE_STAGE != 0) begin : g_tree_reg
-        reg [SUM_W-1:0] sum_q;
-        reg [SUM_W-1:0] carry_q;
-        always @(posedge clk) begin
-          sum_q   <= sum;
-          carry_q <= carry;
-        end
-        assign sum_add   = sum_q;
-        assign carry_add = carry_q;
-      end else begin : g_tree_wire
-        assign sum_add   = sum;
-        assign carry_add = carry;
-      end
-
+      // final add
       wire [SUM_W-1:0] total;
       als_nnp_add #(
           .W(SUM_W)
       ) u_add (
-          .a_i  (sum_add),
-          .b_i  (carry_add),
+          .a_i  (sum),
+          .b_i  (carry),
           .sum_o(total)
       );
 
