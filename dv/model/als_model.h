@@ -75,6 +75,34 @@ int als_mdl_itr_ted_acq(void *h);
 /* arithmetic kernels */
 int als_mdl_farrow(int xm1, int x0, int xp1, int xp2, int mu);
 
+/* noise predictor
+   a bank is 368 weights and 34 biases, 8-bit signed, and the shift word of bank offset 0xB00 */
+typedef struct {
+    int w[368];
+    int b[34];
+    int shifts;
+} als_mdl_nn_bank_t;
+
+int als_mdl_nn_tanh(int u);
+void als_mdl_nn_eval(const als_mdl_nn_bank_t *bank, const int x[20], int est[2]);
+int als_mdl_nn_eval_flat(const int bytes[402], int shifts, const int x[20], int *n1, int *n2);
+/* rec is the low 31 bits of a step record as it leaves pass 1, out_step the cleaned 47-bit record;
+   steps at the end of the sequence are evaluated without the neighbours that never came */
+void als_mdl_nn_stream(const als_mdl_nn_bank_t bank[2], int n, const unsigned *rec, const int *y1, const int *y2,
+                       const int *llr1, const int *llr2, unsigned long long *out_step);
+/* release cycle of each step from the cycles in which the steps left pass 1, -1 while still waiting;
+   a step leaves the predictor ALS_NNP_LAT cycles after its release */
+void als_mdl_nn_release(int n, const unsigned *rec, const int *arrival, int *release);
+
+/* the same as a stream handle; get answers once the step is released by the steps pushed so far,
+   and a step is evaluated with the banks set at that time */
+void *als_mdl_nn_create(void);
+void als_mdl_nn_free(void *h);
+void als_mdl_nn_set_bank(void *h, int bank, const int bytes[402], int shifts);
+void als_mdl_nn_push(void *h, int rec, int y1, int y2, int llr1, int llr2, int cycle);
+int als_mdl_nn_count(void *h);
+int als_mdl_nn_get(void *h, int index, int *step_lo, int *step_hi, int *release);
+
 #ifdef __cplusplus
 }
 #endif
