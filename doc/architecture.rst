@@ -379,7 +379,8 @@ Inputs are numbered ``i = 0..19``. With ``d = -2..2`` the offset of a neighbour 
 where ``L1`` and ``L2`` are the 14-bit pass-1 LLRs. Both inputs of a track are zero for a step that does
 not advance that track, and all four are zero for a padding step and for a neighbour outside the read of
 step ``k`` (before its first step or after its last real step). Every weight, bias and shift of a step is
-taken from the bank that the step's own bank bit names.
+taken from the bank that the step's own bank bit names. This includes the LLR_SHIFT applied to the LLRs of
+its neighbours, which may carry the other bank bit.
 
 Weights, biases and activations are 8-bit signed. Weight ``n`` and bias ``m`` of the bank layout are
 placed as follows, for neuron ``j = 0..7`` of hidden layer ``l = 1..4`` and output ``o = 0, 1``:
@@ -414,12 +415,16 @@ The table is the only generated RTL and is written by its generator script. The 
 the sample. All weights, biases and shifts zero, which is their reset value, gives zero estimates, so
 pass 2 then repeats pass 1 exactly.
 
-A step can be evaluated once the step two places later has left pass 1, or at once when the step lies two
-or more steps after the last real step of its read. Padding steps follow every read, so no step waits for
-the next read. The samples and records of the five steps of the window travel with the perceptron's
-pipeline to its output. This matched store replaces a second alignment FIFO, because the window holds the
-samples already. Steps leave the predictor in order, at most two per cycle, with lane 1 valid only with
-lane 0, ``ALS_NNP_LAT`` cycles after they can be evaluated.
+A step can be evaluated once the step two places later has left pass 1, or at once when the step lies two or
+more steps after the last real step of its read. Padding steps follow every read, so no step waits for the
+next read. A step is released in the first cycle in which it can be evaluated, the step before it is released
+in that cycle or earlier, and the step two places earlier was released in an earlier cycle. Releases are
+therefore in order and at most two per cycle. At full arrival the first padding steps that need no neighbour
+become ready in the same cycle as the two steps before them, and they then wait. The samples and records of
+the five steps of the window travel with the perceptron's pipeline to its output. This matched store replaces
+a second alignment FIFO, because the window holds the samples already. A step released in cycle ``c`` leaves
+the predictor in cycle ``c + ALS_NNP_LAT``, where a step leaves pass 1 in the cycle in which it is on
+``det_vld``. Lane 1 is valid only with lane 0.
 
 Second pass
 ~~~~~~~~~~~
