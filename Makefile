@@ -31,8 +31,9 @@ include dv/model/model.mk
 include dv/tb/det/det.mk
 include dv/tb/itr/itr.mk
 include dv/tb/top/top.mk
+include dv/tb/nnp/nnp.mk
 
-test: test-chan test-model test-det test-itr test-top
+test: test-chan test-model test-det test-itr test-top test-nnp
 
 # deliberate test bugs, see dv/mutants/mutants.tsv
 mutants:

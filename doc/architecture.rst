@@ -415,16 +415,16 @@ The table is the only generated RTL and is written by its generator script. The 
 the sample. All weights, biases and shifts zero, which is their reset value, gives zero estimates, so
 pass 2 then repeats pass 1 exactly.
 
-A step can be evaluated once the step two places later has left pass 1, or at once when the step lies two or
-more steps after the last real step of its read. Padding steps follow every read, so no step waits for the
-next read. A step is released in the first cycle in which it can be evaluated, the step before it is released
-in that cycle or earlier, and the step two places earlier was released in an earlier cycle. Releases are
-therefore in order and at most two per cycle. At full arrival the first padding steps that need no neighbour
-become ready in the same cycle as the two steps before them, and they then wait. The samples and records of
-the five steps of the window travel with the perceptron's pipeline to its output. This matched store replaces
-a second alignment FIFO, because the window holds the samples already. A step released in cycle ``c`` leaves
-the predictor in cycle ``c + ALS_NNP_LAT``, where a step leaves pass 1 in the cycle in which it is on
-``det_vld``. Lane 1 is valid only with lane 0.
+The window has five places, which hold steps ``k + 2`` (the newest) to ``k - 2``. Every cycle has two
+slots, lane 0 first. A slot in which a step arrives moves the window by one place, entering the step at
+the newest place. A slot without a step moves it by one place as well, entering an empty place, when each
+of the two places in front of the middle is empty or holds a padding step. Otherwise it leaves the window
+as it is. Every move evaluates the step that comes to the middle place. An empty place gives zero inputs.
+Within a read a step is therefore evaluated in the slot in which step ``k + 2`` arrives. The padding at
+the end of a read is evaluated in later slots without a step, so no step waits for the next read. Only the
+step's own record and samples travel with the pipeline, which replaces a second alignment FIFO. Steps
+leave the predictor in order, at most two per cycle, with lane 1 valid only with lane 0, ``ALS_NNP_LAT``
+cycles after the cycle of the move that evaluated them.
 
 Second pass
 ~~~~~~~~~~~

@@ -90,18 +90,26 @@ int als_mdl_nn_eval_flat(const int bytes[402], int shifts, const int x[20], int 
    steps at the end of the sequence are evaluated without the neighbours that never came */
 void als_mdl_nn_stream(const als_mdl_nn_bank_t bank[2], int n, const unsigned *rec, const int *y1, const int *y2,
                        const int *llr1, const int *llr2, unsigned long long *out_step);
-/* release cycle of each step from the cycles in which the steps left pass 1, -1 while still waiting;
-   a step leaves the predictor ALS_NNP_LAT cycles after its release */
+/* cycle of the window move that evaluates each step, from the cycles in which the steps left pass 1 (two
+   slots a cycle, lane 0 first), -1 for a step never evaluated; the step leaves ALS_NNP_LAT cycles later */
 void als_mdl_nn_release(int n, const unsigned *rec, const int *arrival, int *release);
 
-/* the same as a stream handle; get answers once the step is released by the steps pushed so far,
-   and a step is evaluated with the banks set at that time */
+/* the same as a stream handle, fed cycle by cycle; push takes the next slot of its cycle, advance closes
+   every cycle before the given one with its free slots empty, and get answers once the step is evaluated,
+   with the banks set at that time; errors counts pushes out of order in time or past two per cycle */
 void *als_mdl_nn_create(void);
 void als_mdl_nn_free(void *h);
 void als_mdl_nn_set_bank(void *h, int bank, const int bytes[402], int shifts);
 void als_mdl_nn_push(void *h, int rec, int y1, int y2, int llr1, int llr2, int cycle);
+void als_mdl_nn_advance(void *h, int cycle);
 int als_mdl_nn_count(void *h);
+int als_mdl_nn_errors(void *h);
 int als_mdl_nn_get(void *h, int index, int *step_lo, int *step_hi, int *release);
+/* coverage since the last clear: evaluations whose hidden layer 1..4 saw tanh input u, and the accumulator
+   range of layer 1..4 or of the outputs (layer 5); acc_range answers 0 before any evaluation */
+void als_mdl_nn_cover_clear(void);
+int als_mdl_nn_cover(int layer, int u);
+int als_mdl_nn_acc_range(int layer, int *low, int *high);
 
 #ifdef __cplusplus
 }

@@ -178,20 +178,19 @@ static void stream_test(void)
           "first step of a read");
     check(est[0] != 0 && est[1] != 0, "estimates of the random bank are not zero");
 
-    /* release: k + 2, or at arrival from two steps after the last real one, two per cycle */
+    /* release: by the arrival of step k + 2, or by an empty slot once the places ahead hold padding */
     for (k = 0; k < 16; k++)
         arrival[k] = k / 2;
     als_mdl_nn_release(16, rec, arrival, release);
-    check(release[0] == 1 && release[1] == 1 && release[2] == 2 && release[3] == 2 && release[4] == 3 &&
-              release[5] == 3 && release[6] == 4 && release[7] == 4 && release[12] == 7 && release[13] == 7 &&
-              release[14] == 8 && release[15] == 8,
+    check(release[0] == 1 && release[1] == 1 && release[2] == 2 && release[5] == 3 && release[12] == 7 &&
+              release[13] == 7 && release[14] == 8 && release[15] == 8,
           "release at full arrival");
     for (k = 0; k < 16; k++)
         arrival[k] = 3 * k;
     als_mdl_nn_release(16, rec, arrival, release);
-    check(release[0] == 6 && release[3] == 15 && release[4] == 18 && release[5] == 18 && release[6] == 19 &&
-              release[7] == 21 && release[12] == 42 && release[13] == 42 && release[14] == 43 &&
-              release[15] == 45,
+    check(release[0] == 6 && release[3] == 15 && release[4] == 15 && release[5] == 16 && release[6] == 19 &&
+              release[7] == 22 && release[8] == 30 && release[11] == 39 && release[12] == 39 &&
+              release[13] == 40 && release[14] == 43 && release[15] == 46,
           "release at one step in three cycles");
 }
 
