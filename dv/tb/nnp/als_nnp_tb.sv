@@ -135,6 +135,7 @@ module als_nnp_tb;
   int test_reads = 0;
   int stamp = 0;
   sample_t sample_mode = SAMPLE_RANDOM;
+  bit dirty = 1'b0;
 
   function automatic int sample();
     case (sample_mode)
@@ -162,7 +163,6 @@ module als_nnp_tb;
     int since_slip = 1000;
     int flip_at = pick(0, real_steps);
     int kind;
-    int last_bank;
     logic [30:0] rec;
 
     for (int i = 0; i < real_steps; i++) begin
@@ -195,22 +195,21 @@ module als_nnp_tb;
       if (i == real_steps - 1 && kind == ST_SLIP1) rec[18:9] = '0;
       stamp = (stamp + pick(0, 1)) % 4096;
       step_rec.push_back(rec);
-      step_y1.push_back((kind == ST_SLIP2 || i == 0) ? 0 : sample());
-      step_y2.push_back((kind == ST_SLIP1) ? 0 : sample());
-      step_l1.push_back((kind == ST_SLIP2) ? 0 : llr());
-      step_l2.push_back((kind == ST_SLIP1) ? 0 : llr());
+      step_y1.push_back(((kind == ST_SLIP2 || i == 0) && !dirty) ? 0 : sample());
+      step_y2.push_back((kind == ST_SLIP1 && !dirty) ? 0 : sample());
+      step_l1.push_back((kind == ST_SLIP2 && !dirty) ? 0 : llr());
+      step_l2.push_back((kind == ST_SLIP1 && !dirty) ? 0 : llr());
     end
 
     // padding inside the last window carries the LLRs of a step with zero metrics, look-ahead none
-    last_bank = bank;
     for (int i = real_steps; i < total; i++) begin
       rec = '0;
       rec[1:0] = 2'(ST_PAD);
-      rec[6] = 1'(last_bank);
+      rec[6] = 1'(bank);
       rec[30:19] = step_rec[step_rec.size()-1][30:19];
       step_rec.push_back(rec);
-      step_y1.push_back(0);
-      step_y2.push_back(0);
+      step_y1.push_back(dirty ? sample() : 0);
+      step_y2.push_back(dirty ? sample() : 0);
       step_l1.push_back((i < WIN * windows) ? pick(-3000, 3000) : 0);
       step_l2.push_back((i < WIN * windows) ? pick(-3000, 3000) : 0);
     end
@@ -334,6 +333,10 @@ module als_nnp_tb;
       if (nnp_step_vld_o == 2'b10) begin
         order_errors++;
         $display("ERROR lane 1 valid without lane 0 at cycle %0d", cycle);
+      end
+      if ($isunknown({nnp_step_vld_o, nnp_busy_o})) begin
+        order_errors++;
+        $display("ERROR unknown valid or busy at cycle %0d", cycle);
       end
       for (int l = 0; l < 2; l++) if (nnp_step_vld_o[l] === 1'b1) check_output(l);
       if (accepted > checked && nnp_busy_o !== 1'b1) begin
@@ -473,6 +476,12 @@ module als_nnp_tb;
           shifts[b] = 0;
         end
         for (int r = 0; r < 10; r++) make_read(pick(400, 600), 16, BANK_RANDOM);
+      end
+      "dirty_fields": begin
+        // samples and LLRs of a track the step does not advance, and padding samples, are not zero,
+        // and the unit must still take them as zero
+        dirty = 1'b1;
+        for (int r = 0; r < 8; r++) make_read(pick(1, 300), 4, BANK_ONCE);
       end
       "long_random": begin
         for (int r = 0; r < 4; r++) make_read(pick(1200, 2000), 16, BANK_ONCE);

@@ -27,6 +27,7 @@ $(NNP_CHECK): dv/tb/nnp/als_nnp_model_test.c $(NNP_MODEL_O)
 $(NNP_BIN): $(NNP_TB_SRC) $(NNP_BUILD)/libals_nnp_model.a $(SVA_F) \
             $(wildcard $(NNP_RTL_F) rtl/nnp/*.v rtl/common/*.v rtl/include/*.vh $(NNP_SVA))
 	@grep -qx "$(NNP_SVA)" $(SVA_F) || { echo "$(NNP_SVA) is not listed in $(SVA_F)"; exit 1; }
+	@mkdir -p $(NNP_BUILD)/obj
 	$(VERILATOR) $(NNP_VFLAGS) -Mdir $(NNP_BUILD)/obj -f rtl/common/common.f -f $(NNP_RTL_F) $(NNP_SVA) \
 	  $(NNP_TB_SRC) $(abspath $(NNP_BUILD)/libals_nnp_model.a) -o Vals_nnp_tb
 
