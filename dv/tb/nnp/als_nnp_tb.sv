@@ -156,10 +156,11 @@ module als_nnp_tb;
   endfunction
 
   // one read as it leaves pass 1: real steps closed by a track-1 slip, then padding to 64 W + 32 steps
-  task automatic make_read(input int real_steps, input int slip_gap, input bank_mode_t bank_mode);
+  task automatic make_read(input int real_steps, input int slip_gap, input bank_mode_t bank_mode,
+                           input int only_bank = -1);
     int windows = (real_steps - 1) / WIN + 1;
     int total = WIN * windows + WARM;
-    int bank = pick(0, 1);
+    int bank = (only_bank >= 0) ? only_bank : pick(0, 1);
     int since_slip = 1000;
     int flip_at = pick(0, real_steps);
     int kind;
@@ -351,6 +352,7 @@ module als_nnp_tb;
   string test_name = "random_mixed";
   int seed = 1;
   int cut_at = -1;
+  int rewrite_at = -1;
   bit tanh_check = 1'b0;
   bit extremes_check = 1'b0;
 
@@ -389,7 +391,7 @@ module als_nnp_tb;
         bank_fill(0, 0, 0);
         bank_fill(1, 0, 0);
         shifts[0] = 0;
-        shifts[1] = 0;
+        shifts[1] = shift_word(pick(1, 15), pick(1, 15), pick(1, 15), pick(1, 15));
         passthrough = 1'b1;
         for (int r = 0; r < 6; r++) make_read(pick(1, 300), 8, BANK_RANDOM);
       end
@@ -491,6 +493,18 @@ module als_nnp_tb;
         make_read(400, 16, BANK_READ);
         cut_at = pick(100, 300);
       end
+      "reset_pad": begin
+        // reset while the padding of a read drains through empty slots
+        drive_mode = DRIVE_SPARSE;
+        make_read(100, 16, BANK_READ);
+        cut_at = pick(101, 150);
+      end
+      "bank_rewrite": begin
+        // bank 1 is written while only bank-0 steps are inside, then the reads after a gap use it
+        for (int r = 0; r < 3; r++) make_read(pick(50, 200), 16, BANK_READ, 0);
+        rewrite_at = step_rec.size();
+        for (int r = 0; r < 3; r++) make_read(pick(50, 200), 16, BANK_READ, 1);
+      end
       default: begin
         $display("ERROR unknown test %s", test_name);
         order_errors++;
@@ -573,6 +587,14 @@ module als_nnp_tb;
       for (int r = 0; r < 4; r++) make_read(pick(1, 300), 16, BANK_ONCE);
       @(negedge clk);
       rst_n = 1'b1;
+    end
+    if (rewrite_at >= 0) begin
+      drive(rewrite_at);
+      bank_fill(1, -128, 127);
+      shifts[1] = shift_word(pick(3, 7), pick(4, 9), pick(3, 7), pick(2, 7));
+      bank_load();
+      als_mdl_nn_set_bank(model, 1, bank1, shifts[1]);
+      repeat (2 * ALS_NNP_LAT) @(negedge clk);
     end
     drive(-1);
 
