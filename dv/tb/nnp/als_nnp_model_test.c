@@ -194,11 +194,93 @@ static void stream_test(void)
           "release at one step in three cycles");
 }
 
+static int draw(unsigned *seed)
+{
+    *seed = *seed * 1103515245u + 12345u;
+    return (int)((*seed >> 8) & 0xffff);
+}
+
+/* the stream handle, fed cycle by cycle, against the sequence functions */
+static void handle_test(void)
+{
+    enum { STEPS = 4000 };
+    static als_mdl_nn_bank_t bank[2];
+    static unsigned rec[STEPS];
+    static int y1[STEPS], y2[STEPS], l1[STEPS], l2[STEPS], arrival[STEPS], release[STEPS];
+    static unsigned long long out[STEPS];
+    static int bytes[2][402];
+    unsigned seed = 12345u;
+    void *h;
+    int k = 0;
+    int b;
+    int i;
+    int cycle = 0;
+    int lane = 0;
+    int value_errors = 0;
+    int release_errors = 0;
+
+    for (b = 0; b < 2; b++) {
+        for (i = 0; i < 402; i++)
+            bytes[b][i] = draw(&seed) % 256 - 128;
+        memcpy(bank[b].w, bytes[b], sizeof(bank[b].w));
+        memcpy(bank[b].b, bytes[b] + 368, sizeof(bank[b].b));
+        bank[b].shifts = 0x5364 + b * 0x1111;
+    }
+    while (k < STEPS) {
+        int real = 1 + draw(&seed) % 150;
+        int total = 64 * ((real - 1) / 64 + 1) + 32;
+        for (i = 0; i < total && k < STEPS; i++, k++) {
+            int type = i < real ? draw(&seed) % 3 : 3;
+            int bank_bit = draw(&seed) & 1;
+            rec[k] = record(type, bank_bit, i == 0, i == real - 1) | (unsigned)(draw(&seed) & 0x3ff) << 19;
+            y1[k] = draw(&seed) % 256 - 128;
+            y2[k] = draw(&seed) % 256 - 128;
+            l1[k] = draw(&seed) % 16384 - 8192;
+            l2[k] = draw(&seed) % 16384 - 8192;
+            if (lane == 2 || draw(&seed) % 3 == 0) {
+                cycle += 1 + (draw(&seed) % 4 == 0 ? draw(&seed) % 5 : 0);
+                lane = 0;
+            }
+            arrival[k] = cycle;
+            lane++;
+        }
+    }
+
+    als_mdl_nn_stream(bank, STEPS, rec, y1, y2, l1, l2, out);
+    als_mdl_nn_release(STEPS, rec, arrival, release);
+    h = als_mdl_nn_create();
+    als_mdl_nn_set_bank(h, 0, bytes[0], bank[0].shifts);
+    als_mdl_nn_set_bank(h, 1, bytes[1], bank[1].shifts);
+    for (k = 0; k < STEPS; k++)
+        als_mdl_nn_push(h, (int)rec[k], y1[k], y2[k], l1[k], l2[k], arrival[k]);
+    als_mdl_nn_advance(h, cycle + 10);
+    for (k = 0; k < STEPS; k++) {
+        int lo;
+        int hi;
+        int due;
+        if (!als_mdl_nn_get(h, k, &lo, &hi, &due)) {
+            /* only the real steps at the very end wait for neighbours that never come */
+            if (k < STEPS - 2 || release[k] >= 0)
+                release_errors++;
+            continue;
+        }
+        if (((unsigned long long)(unsigned)hi << 32 | (unsigned)lo) != out[k])
+            value_errors++;
+        if (due != release[k] || due < arrival[k])
+            release_errors++;
+    }
+    check(als_mdl_nn_errors(h) == 0, "handle: pushes in order");
+    check(value_errors == 0, "handle: steps equal the sequence function");
+    check(release_errors == 0, "handle: releases equal the sequence function");
+    als_mdl_nn_free(h);
+}
+
 int main(void)
 {
     tanh_test();
     eval_test();
     stream_test();
+    handle_test();
     printf("%d checks, %d failures\n", checks, failures);
     return failures ? 1 : 0;
 }
