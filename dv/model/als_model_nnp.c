@@ -105,6 +105,8 @@ int als_mdl_nn_cover(int layer, int u)
 
 int als_mdl_nn_acc_range(int layer, int *low, int *high)
 {
+    if (!cover_ready)
+        als_mdl_nn_cover_clear();
     if (layer < 1 || layer > NN_LAYERS + 1 || acc_low[layer - 1] > acc_high[layer - 1])
         return 0;
     *low = acc_low[layer - 1];
