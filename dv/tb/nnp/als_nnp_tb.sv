@@ -219,6 +219,7 @@ module als_nnp_tb;
 
   // driver: lane patterns 00, 01 and 11, with undefined data on idle lanes
   chandle model;
+  int step_arrival[$];
   int pushed = 0;
   int accepted = 0;
   drive_t drive_mode = DRIVE_MIXED;
@@ -257,6 +258,7 @@ module als_nnp_tb;
         frm_al1_y_i[16*l+:16] = {8'(step_y2[pushed]), 8'(step_y1[pushed])};
         als_mdl_nn_push(model, int'(step_rec[pushed]), step_y1[pushed], step_y2[pushed], step_l1[pushed],
                         step_l2[pushed], cycle);
+        step_arrival.push_back(cycle);
         pushed++;
       end
       @(negedge clk);
@@ -275,6 +277,8 @@ module als_nnp_tb;
   int passthrough_errors = 0;
   int latency_min = 1 << 30;
   int latency_max = -(1 << 30);
+  int transit_min = 1 << 30;
+  int transit_max = -(1 << 30);
   int last_progress = 0;
   bit passthrough = 1'b0;
 
@@ -303,6 +307,10 @@ module als_nnp_tb;
     latency = cycle - due;
     if (latency < latency_min) latency_min = latency;
     if (latency > latency_max) latency_max = latency;
+    if (step_rec[index][1:0] != 2'(ST_PAD)) begin
+      if (cycle - step_arrival[index] < transit_min) transit_min = cycle - step_arrival[index];
+      if (cycle - step_arrival[index] > transit_max) transit_max = cycle - step_arrival[index];
+    end
     if (latency != ALS_NNP_LAT) begin
       latency_errors++;
       if (latency_errors <= REPORT_LIMIT)
@@ -581,6 +589,7 @@ module als_nnp_tb;
       als_mdl_nn_set_bank(model, 0, bank0, shifts[0]);
       als_mdl_nn_set_bank(model, 1, bank1, shifts[1]);
       clear_steps();
+      step_arrival.delete();
       pushed = 0;
       checked = 0;
       accepted = 0;
@@ -620,6 +629,8 @@ module als_nnp_tb;
         (stalled == 0) && (nnp_busy_o === 1'b0) && (tanh_missing == 0) && (extremes_missing == 0);
     $display("steps %0d checked %0d mismatches %0d order errors %0d latency errors %0d busy errors %0d",
              step_rec.size(), checked, mismatches, order_errors, latency_errors, busy_errors);
+    $display("real steps in to out: %0d..%0d cycles (%s arrival)", transit_min, transit_max,
+             drive_mode.name());
     if (passthrough) $display("zero bank: %0d steps differ from their input samples", passthrough_errors);
     if (tanh_check) $display("segment edges and table ends not reached: %0d", tanh_missing);
     if (extremes_check) $display("accumulator extremes not reached: %0d", extremes_missing);
