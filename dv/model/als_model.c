@@ -85,11 +85,19 @@ static void model_clear(als_model_t *m)
     m->det.spread_max = 0;
     m->det.spread_errors = 0;
     m->det.llr_errors = 0;
+    m->nn_count = 0;
+    m->nn_next = 0;
+    als_det_clear(&m->det2);
+    als_queue_clear(&m->det2.out);
+    m->det2.spread_max = 0;
+    m->det2.spread_errors = 0;
+    m->det2.llr_errors = 0;
     als_out_reset(m);
     als_queue_clear(&m->te);
     for (t = 0; t < 2; t++)
         als_queue_clear(&m->beats[t]);
     als_queue_clear(&m->steps);
+    als_queue_clear(&m->steps1);
     als_queue_clear(&m->taus);
     m->spread_max = 0;
     m->spread_errors = 0;
@@ -104,10 +112,12 @@ void *als_mdl_create(void)
     for (t = 0; t < 2; t++)
         als_queue_init(&m->track[t].kd, sizeof(als_kd_bit_t));
     als_det_init(&m->det);
+    als_det_init(&m->det2);
     als_queue_init(&m->te, sizeof(als_te_t));
     als_queue_init(&m->beats[0], sizeof(als_beat_t));
     als_queue_init(&m->beats[1], sizeof(als_beat_t));
     als_queue_init(&m->steps, 4 * sizeof(int));
+    als_queue_init(&m->steps1, 4 * sizeof(int));
     als_queue_init(&m->taus, sizeof(int));
     model_clear(m);
     return m;
@@ -127,8 +137,11 @@ void als_mdl_free(void *h)
         als_queue_free(&m->beats[t]);
     }
     als_det_free(&m->det);
+    als_det_free(&m->det2);
+    free(m->nn_steps);
     als_queue_free(&m->te);
     als_queue_free(&m->steps);
+    als_queue_free(&m->steps1);
     als_queue_free(&m->taus);
     free(m);
 }
@@ -309,6 +322,20 @@ int als_mdl_step_pop(void *h, int *rec_lo, int *rec_hi, int *llr1, int *llr2)
     int e[4];
 
     if (!als_queue_pop(&m->steps, e))
+        return 0;
+    *rec_lo = e[0];
+    *rec_hi = e[1];
+    *llr1 = e[2];
+    *llr2 = e[3];
+    return 1;
+}
+
+int als_mdl_step1_pop(void *h, int *rec_lo, int *rec_hi, int *llr1, int *llr2)
+{
+    als_model_t *m = (als_model_t *)h;
+    int e[4];
+
+    if (!als_queue_pop(&m->steps1, e))
         return 0;
     *rec_lo = e[0];
     *rec_hi = e[1];

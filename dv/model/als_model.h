@@ -24,7 +24,9 @@ void als_mdl_kd_beat(void *m, int track, int data, int first);
 void als_mdl_flush(void *m);
 int als_mdl_te_pop(void *m, int *te);
 int als_mdl_beat_pop(void *m, int track, int *tdata, int *tkeep, int *tlast, int *due);
+/* steps leaving pass 2 with their cleaned samples, and steps leaving pass 1 */
 int als_mdl_step_pop(void *m, int *rec_lo, int *rec_hi, int *llr1, int *llr2);
+int als_mdl_step1_pop(void *m, int *rec_lo, int *rec_hi, int *llr1, int *llr2);
 int als_mdl_tau_pop(void *m, int *tau);
 
 /* additions to the block model */
@@ -74,6 +76,42 @@ int als_mdl_itr_ted_acq(void *h);
 
 /* arithmetic kernels */
 int als_mdl_farrow(int xm1, int x0, int xp1, int xp2, int mu);
+
+/* noise predictor
+   a bank is 368 weights and 34 biases, 8-bit signed, and the shift word of bank offset 0xB00 */
+typedef struct {
+    int w[368];
+    int b[34];
+    int shifts;
+} als_mdl_nn_bank_t;
+
+int als_mdl_nn_tanh(int u);
+void als_mdl_nn_eval(const als_mdl_nn_bank_t *bank, const int x[20], int est[2]);
+int als_mdl_nn_eval_flat(const int bytes[402], int shifts, const int x[20], int *n1, int *n2);
+/* rec is the low 31 bits of a step record as it leaves pass 1, out_step the cleaned 47-bit record;
+   steps at the end of the sequence are evaluated without the neighbours that never came */
+void als_mdl_nn_stream(const als_mdl_nn_bank_t bank[2], int n, const unsigned *rec, const int *y1, const int *y2,
+                       const int *llr1, const int *llr2, unsigned long long *out_step);
+/* cycle of the window move that evaluates each step, from the cycles in which the steps left pass 1 (two
+   slots a cycle, lane 0 first), -1 for a step never evaluated; the step leaves ALS_NNP_LAT cycles later */
+void als_mdl_nn_release(int n, const unsigned *rec, const int *arrival, int *release);
+
+/* the same as a stream handle, fed cycle by cycle; push takes the next slot of its cycle, advance closes
+   every cycle before the given one with its free slots empty, and get answers once the step is evaluated,
+   with the banks set at that time; errors counts pushes out of order in time or past two per cycle */
+void *als_mdl_nn_create(void);
+void als_mdl_nn_free(void *h);
+void als_mdl_nn_set_bank(void *h, int bank, const int bytes[402], int shifts);
+void als_mdl_nn_push(void *h, int rec, int y1, int y2, int llr1, int llr2, int cycle);
+void als_mdl_nn_advance(void *h, int cycle);
+int als_mdl_nn_count(void *h);
+int als_mdl_nn_errors(void *h);
+int als_mdl_nn_get(void *h, int index, int *step_lo, int *step_hi, int *release);
+/* coverage since the last clear: evaluations whose hidden layer 1..4 saw tanh input u, and the accumulator
+   range of layer 1..4 or of the outputs (layer 5); acc_range answers 0 before any evaluation */
+void als_mdl_nn_cover_clear(void);
+int als_mdl_nn_cover(int layer, int u);
+int als_mdl_nn_acc_range(int layer, int *low, int *high);
 
 #ifdef __cplusplus
 }

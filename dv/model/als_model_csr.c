@@ -332,6 +332,11 @@ static int bank_access(als_model_t *m, int bank, int offset, int write, uint32_t
             r->bias[bank][index] = (uint8_t)data;
         *value = (uint32_t)(int32_t)(int8_t)r->bias[bank][index];
         *mask = 0xFFFFFFFFu;
+    } else if (offset == 0xB00) {
+        if (write)
+            r->nn_shift[bank] = data & 0xFFFFu;
+        *value = r->nn_shift[bank];
+        *mask = 0xFFFFFFFFu;
     } else {
         *err = 1;
         return 0;

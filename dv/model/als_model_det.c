@@ -10,9 +10,9 @@ static int step_bin(const als_step_t *s) { return (int)((s->lo >> 2) & 15u); }
 static int step_y1(const als_step_t *s) { return als_sext((s->lo >> 31) | (s->hi << 1), 8); }
 static int step_y2(const als_step_t *s) { return als_sext(s->hi >> 7, 8); }
 
-/* expected values, rounded to the sample scale */
-int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state, int bit_a, int bit_b, int *e1,
-                     int *e2)
+/* expected values times 32, and rounded to the sample scale */
+void als_det_expected_x32(uint32_t own, uint32_t cross, int type, int bin, int state, int bit_a, int bit_b,
+                          int *x1_out, int *x2_out)
 {
     int g0 = als_sext(own, 8);
     int g1 = als_sext(own >> 8, 8);
@@ -29,8 +29,8 @@ int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state,
     int a = als_amp(bit_a);
     int b = als_amp(bit_b);
     int t = 2 * bin + 1;
-    int64_t x1 = 0;
-    int64_t x2 = 0;
+    int x1 = 0;
+    int x2 = 0;
 
     if (type == ALS_ST_NORMAL) {
         x1 = 32 * g0 * s3 + 32 * g1 * s2 + t * c0 * b + ((32 - t) * c0 + t * c1) * s1 + (32 - t) * c1 * s0;
@@ -40,6 +40,17 @@ int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state,
     } else if (type == ALS_ST_SLIP1) {
         x1 = 32 * g0 * s3 + 32 * g1 * s2 + 32 * c0 * s1 + 32 * c1 * s0;
     }
+    *x1_out = x1;
+    *x2_out = x2;
+}
+
+int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state, int bit_a, int bit_b, int *e1,
+                     int *e2)
+{
+    int x1;
+    int x2;
+
+    als_det_expected_x32(own, cross, type, bin, state, bit_a, bit_b, &x1, &x2);
     *e1 = (int)als_asr(x1 + 16, 5);
     *e2 = (int)als_asr(x2 + 16, 5);
     return 0;
@@ -212,6 +223,8 @@ static void emit(als_det_t *d, const als_step_t *step, int llr1, int llr2)
 
     o.lo = step->lo;
     o.hi = step->hi;
+    o.own = step->own;
+    o.cross = step->cross;
     o.llr1 = llr1;
     o.llr2 = llr2;
     o.cycle = step->cycle;

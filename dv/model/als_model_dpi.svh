@@ -21,6 +21,8 @@ import "DPI-C" function int als_mdl_beat_pop(input chandle m, input int track, o
                                              output int tlast, output int due);
 import "DPI-C" function int als_mdl_step_pop(input chandle m, output int rec_lo, output int rec_hi,
                                              output int llr1, output int llr2);
+import "DPI-C" function int als_mdl_step1_pop(input chandle m, output int rec_lo, output int rec_hi,
+                                              output int llr1, output int llr2);
 import "DPI-C" function int als_mdl_tau_pop(input chandle m, output int tau);
 import "DPI-C" function int als_mdl_te_pop_at(input chandle m, output int te, output int cycle);
 import "DPI-C" function int als_mdl_beat_pop_at(input chandle m, input int track, output int tdata,

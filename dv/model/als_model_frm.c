@@ -367,6 +367,7 @@ void als_frm_back(als_model_t *m, int64_t c)
         for (i = 0; i < total - m->read_steps; i++)
             det_push(m, &pad);
         als_det_close(&m->det);
+        als_nnp_close(m);
     } else {
         als_det_process(&m->det);
     }

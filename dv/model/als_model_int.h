@@ -112,6 +112,8 @@ typedef struct {
 typedef struct {
     uint32_t lo;
     uint32_t hi;
+    uint32_t own;
+    uint32_t cross;
     int llr1;
     int llr2;
     int64_t cycle;
@@ -137,6 +139,8 @@ void als_det_push(als_det_t *d, const als_step_t *step);
 void als_det_process(als_det_t *d);
 void als_det_close(als_det_t *d);
 int als_det_branch_metric(const als_step_t *step, int bm_shift, int state, int bit_a, int bit_b);
+void als_det_expected_x32(uint32_t own, uint32_t cross, int type, int bin, int state, int bit_a, int bit_b,
+                          int *x1, int *x2);
 int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state, int bit_a, int bit_b, int *e1,
                      int *e2);
 
@@ -252,6 +256,7 @@ typedef struct {
     uint32_t cross[2];
     uint8_t weight[2][368];
     uint8_t bias[2][34];
+    uint32_t nn_shift[2];
     int active;
     int bank_state[2];
     int64_t drain_until;
@@ -372,11 +377,20 @@ typedef struct {
     als_step_t last_real;
     als_det_t det;
 
+    /* noise predictor and pass 2 */
+    als_det_out_t *nn_steps;
+    long nn_count;
+    long nn_cap;
+    long nn_next;
+    long nn_last_real;
+    als_det_t det2;
+
     /* outputs */
     als_packer_t pack[2];
     als_queue_t te;
     als_queue_t beats[2];
     als_queue_t steps;
+    als_queue_t steps1;
     als_queue_t taus;
     int spread_max;
     long spread_errors;
@@ -406,5 +420,8 @@ void als_frm_kd_beat(als_model_t *m, int track, int data, int first);
 
 void als_out_reset(als_model_t *m);
 void als_out_drain(als_model_t *m);
+void als_nnp_close(als_model_t *m);
+void als_nnp_clean(const als_csr_t *r, const als_det_out_t *steps, long count, long k, long last_real,
+                   uint32_t *lo, uint32_t *hi);
 
 #endif

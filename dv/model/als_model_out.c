@@ -1,3 +1,5 @@
+#include <limits.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "als_model.h"
@@ -69,12 +71,129 @@ static void bit_in(als_model_t *m, int t, int llr, int first, int last, int64_t 
     }
 }
 
-/* steps leaving the pass, split into the two bit streams */
-void als_out_drain(als_model_t *m)
+static int rec_y1(const als_det_out_t *o) { return als_sext((o->lo >> 31) | (o->hi << 1), 8); }
+static int rec_y2(const als_det_out_t *o) { return als_sext(o->hi >> 7, 8); }
+
+/* inputs of one neighbour, zero for a track the step does not advance */
+static void nn_inputs(const als_det_out_t *o, int llr_shift, int d, int *x)
+{
+    int type = (int)(o->lo & 3);
+
+    if (type != ALS_ST_SLIP2 && type != ALS_ST_PAD) {
+        x[2 + d] = rec_y1(o);
+        x[12 + d] = (int)als_sat(als_asr(o->llr1, llr_shift), 8);
+    }
+    if (type != ALS_ST_SLIP1 && type != ALS_ST_PAD) {
+        x[7 + d] = rec_y2(o);
+        x[17 + d] = (int)als_sat(als_asr(o->llr2, llr_shift), 8);
+    }
+}
+
+/* cleaned samples of step k of a read, written into the sample bits of hi and lo */
+void als_nnp_clean(const als_csr_t *r, const als_det_out_t *steps, long count, long k, long last_real,
+                   uint32_t *lo, uint32_t *hi)
+{
+    const als_det_out_t *o = &steps[k];
+    int type = (int)(o->lo & 3);
+    int bank = (o->lo >> SR_BANK) & 1;
+    als_mdl_nn_bank_t nn;
+    int x[20];
+    int est[2];
+    int y1 = 0;
+    int y2 = 0;
+    int d;
+    int i;
+
+    if (type != ALS_ST_PAD) {
+        for (i = 0; i < 368; i++)
+            nn.w[i] = (int8_t)r->weight[bank][i];
+        for (i = 0; i < 34; i++)
+            nn.b[i] = (int8_t)r->bias[bank][i];
+        nn.shifts = (int)r->nn_shift[bank];
+        memset(x, 0, sizeof(x));
+        for (d = -2; d <= 2; d++)
+            if (k + d >= 0 && k + d < count && k + d <= last_real)
+                nn_inputs(&steps[k + d], nn.shifts & 15, d, x);
+        als_mdl_nn_eval(&nn, x, est);
+        if (type != ALS_ST_SLIP2)
+            y1 = (int)als_sat(rec_y1(o) - est[0], 8);
+        if (type != ALS_ST_SLIP1)
+            y2 = (int)als_sat(rec_y2(o) - est[1], 8);
+    }
+    *lo = (o->lo & 0x7FFFFFFFu) | (uint32_t)(y1 & 1) << 31;
+    *hi = (uint32_t)((y1 & 255) >> 1) | (uint32_t)(y2 & 255) << 7;
+}
+
+/* predictor window over the steps of one read as they leave pass 1 */
+static void nnp_push(als_model_t *m, const als_det_out_t *o)
+{
+    if (o->lo >> SR_SOR & 1) {
+        m->nn_count = 0;
+        m->nn_next = 0;
+        m->nn_last_real = LONG_MAX;
+    }
+    if (m->nn_count == m->nn_cap) {
+        m->nn_cap = m->nn_cap ? 2 * m->nn_cap : 4096;
+        m->nn_steps = (als_det_out_t *)realloc(m->nn_steps, (size_t)m->nn_cap * sizeof(als_det_out_t));
+    }
+    m->nn_steps[m->nn_count] = *o;
+    if (o->lo >> SR_EOR & 1)
+        m->nn_last_real = m->nn_count;
+    m->nn_count++;
+}
+
+/* a step is evaluated once the step two places later has left pass 1, or at the end of its read */
+static void nnp_release(als_model_t *m, int all)
+{
+    while (m->nn_next < m->nn_count && (all || m->nn_next + 2 < m->nn_count)) {
+        const als_det_out_t *o = &m->nn_steps[m->nn_next];
+        als_step_t s;
+
+        memset(&s, 0, sizeof(s));
+        als_nnp_clean(&m->csr, m->nn_steps, m->nn_count, m->nn_next, m->nn_last_real, &s.lo, &s.hi);
+        s.own = o->own;
+        s.cross = o->cross;
+        s.cycle = o->cycle;
+        m->det2.bm_shift = m->det.bm_shift;
+        als_det_push(&m->det2, &s);
+        m->nn_next++;
+    }
+    als_det_process(&m->det2);
+}
+
+static void pass1_drain(als_model_t *m)
 {
     als_det_out_t o;
 
     while (als_queue_pop(&m->det.out, &o)) {
+        step_entry_t e;
+        e.lo = o.lo;
+        e.hi = o.hi;
+        e.llr1 = o.llr1;
+        e.llr2 = o.llr2;
+        als_queue_push(&m->steps1, &e);
+        nnp_push(m, &o);
+    }
+    nnp_release(m, 0);
+}
+
+/* pass 1 has closed the read, so its last steps and pass 2 are finished */
+void als_nnp_close(als_model_t *m)
+{
+    pass1_drain(m);
+    nnp_release(m, 1);
+    als_det_close(&m->det2);
+    m->nn_count = 0;
+    m->nn_next = 0;
+}
+
+/* steps leaving pass 2, split into the two bit streams */
+void als_out_drain(als_model_t *m)
+{
+    als_det_out_t o;
+
+    pass1_drain(m);
+    while (als_queue_pop(&m->det2.out, &o)) {
         step_entry_t e;
         int type = (int)(o.lo & 3);
 
@@ -92,5 +211,7 @@ void als_out_drain(als_model_t *m)
     }
     if (m->det.spread_max > m->spread_max)
         m->spread_max = m->det.spread_max;
-    m->spread_errors = m->det.spread_errors + m->det.llr_errors;
+    if (m->det2.spread_max > m->spread_max)
+        m->spread_max = m->det2.spread_max;
+    m->spread_errors = m->det.spread_errors + m->det.llr_errors + m->det2.spread_errors + m->det2.llr_errors;
 }
