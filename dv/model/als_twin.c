@@ -1,5 +1,7 @@
 #include "als_twin.h"
 
+#include "als_chan.h"
+
 #include <float.h>
 #include <math.h>
 #include <stdio.h>
@@ -57,6 +59,75 @@ int als_twin_load_bank(struct als_twin_config *cfg, const char *path) {
   }
   fclose(f);
   return seen == 4 * ALS_TWIN_TAPS + 2 ? 0 : -1;
+}
+
+/* numbers in file order: llr shift, layer 1 weights by neuron then input, biases, the three hidden
+   layers likewise, output weights and biases */
+int als_twin_load_nn(struct als_twin_config *cfg, const char *path) {
+  struct als_twin_nn *nn = &cfg->nn;
+  double *slots[1 + 8 * 20 + 8 + 3 * (64 + 8) + 16 + 2];
+  double shift = 0.0;
+  FILE *f = fopen(path, "r");
+  char line[4096];
+  int count = 0, total = 0, l, j, i;
+  if (!f) return -1;
+  slots[total++] = &shift;
+  for (j = 0; j < 8; j++)
+    for (i = 0; i < 20; i++) slots[total++] = &nn->w1[j][i];
+  for (j = 0; j < 8; j++) slots[total++] = &nn->b1[j];
+  for (l = 0; l < 3; l++) {
+    for (j = 0; j < 8; j++)
+      for (i = 0; i < 8; i++) slots[total++] = &nn->wh[l][j][i];
+    for (j = 0; j < 8; j++) slots[total++] = &nn->bh[l][j];
+  }
+  for (j = 0; j < 2; j++)
+    for (i = 0; i < 8; i++) slots[total++] = &nn->wo[j][i];
+  for (j = 0; j < 2; j++) slots[total++] = &nn->bo[j];
+  while (fgets(line, sizeof line, f)) {
+    char *p = line, *end;
+    if (line[0] == '#') continue;
+    for (;;) {
+      double v = strtod(p, &end);
+      if (end == p) break;
+      if (count < total) *slots[count] = v;
+      count++;
+      p = end;
+    }
+  }
+  fclose(f);
+  nn->llr_shift = (int)shift;
+  nn->loaded = count == total;
+  return count == total ? 0 : -1;
+}
+
+void als_twin_nn_eval(const struct als_twin_nn *nn, const double x[ALS_TWIN_NN_INPUTS], double est[2]) {
+  double h[8], g[8];
+  int l, j, i;
+  for (j = 0; j < 8; j++) {
+    double z = nn->b1[j];
+    for (i = 0; i < 20; i++) z += nn->w1[j][i] * x[i];
+    h[j] = tanh(z);
+  }
+  for (l = 0; l < 3; l++) {
+    for (j = 0; j < 8; j++) {
+      double z = nn->bh[l][j];
+      for (i = 0; i < 8; i++) z += nn->wh[l][j][i] * h[i];
+      g[j] = tanh(z);
+    }
+    memcpy(h, g, sizeof h);
+  }
+  for (j = 0; j < 2; j++) {
+    double z = nn->bo[j];
+    for (i = 0; i < 8; i++) z += nn->wo[j][i] * h[i];
+    est[j] = z;
+  }
+}
+
+void als_twin_media_channel(void *chan, double snr_db) {
+  als_chan_set(chan, "jitter", 0.10);
+  als_chan_set(chan, "ar", 0.5);
+  als_chan_set(chan, "t2_offset", 2e-4);
+  als_chan_set(chan, "snr_db", snr_db);
 }
 
 static double at(const double *x, long n, long i) { return i >= 0 && i < n ? x[i] : 0.0; }
@@ -315,6 +386,49 @@ static void detect(const struct als_twin_config *cfg, struct als_twin_read *rd) 
   free(beta);
 }
 
+static double clamp_llr(double llr, int shift) {
+  double v = ldexp(llr, -shift);
+  return v > 127.0 ? 127.0 : v < -128.0 ? -128.0 : v;
+}
+
+/* noise estimates from five neighbouring steps, then pass 2 on the cleaned samples */
+static void second_pass(const struct als_twin_config *cfg, struct als_twin_read *rd) {
+  struct als_twin_read copy = *rd;
+  long n = rd->step_count, i;
+  int d;
+  copy.steps = malloc((size_t)(n + 1) * sizeof(*copy.steps));
+  for (i = 0; i < n; i++) {
+    struct als_twin_step *st = &rd->steps[i];
+    double x[ALS_TWIN_NN_INPUTS], est[2];
+    memset(x, 0, sizeof x);
+    for (d = -2; d <= 2; d++) {
+      const struct als_twin_step *nb;
+      if (i + d < 0 || i + d >= n) continue;
+      nb = &rd->steps[i + d];
+      if (nb->type != ALS_TWIN_SLIP2) {
+        x[2 + d] = nb->y1;
+        x[12 + d] = clamp_llr(nb->llr1, cfg->nn.llr_shift);
+      }
+      if (nb->type != ALS_TWIN_SLIP1) {
+        x[7 + d] = nb->y2;
+        x[17 + d] = clamp_llr(nb->llr2, cfg->nn.llr_shift);
+      }
+    }
+    als_twin_nn_eval(&cfg->nn, x, est);
+    st->clean1 = st->type == ALS_TWIN_SLIP2 ? 0.0 : st->y1 - est[0];
+    st->clean2 = st->type == ALS_TWIN_SLIP1 ? 0.0 : st->y2 - est[1];
+    copy.steps[i] = *st;
+    copy.steps[i].y1 = st->clean1;
+    copy.steps[i].y2 = st->clean2;
+  }
+  detect(cfg, &copy);
+  for (i = 0; i < n; i++) {
+    rd->steps[i].pass2_llr1 = copy.steps[i].llr1;
+    rd->steps[i].pass2_llr2 = copy.steps[i].llr2;
+  }
+  free(copy.steps);
+}
+
 struct als_twin_read *als_twin_run(const struct als_twin_config *cfg, const double *x1, const double *x2, long n) {
   struct als_twin_read *rd = calloc(1, sizeof(*rd));
   struct front fe;
@@ -340,6 +454,7 @@ struct als_twin_read *als_twin_run(const struct als_twin_config *cfg, const doub
   free(fe.list);
 
   if (!cfg->loop_only) detect(cfg, rd);
+  if (!cfg->loop_only && cfg->nn.loaded) second_pass(cfg, rd);
   return rd;
 }
 
@@ -351,4 +466,97 @@ void als_twin_free(struct als_twin_read *rd) {
   free(rd->y2);
   free(rd->steps);
   free(rd);
+}
+
+/* reads of the test channel */
+#define EQ_DELAY 5
+#define SHIFT_SEARCH 16
+
+struct chan_read {
+  struct als_twin_config cfg;
+  struct als_twin_read *rd;
+  void *chan;
+  long start;
+  long shift2;
+};
+
+static long index1(const struct chan_read *r, const struct als_twin_step *st) {
+  return r->start + st->k + r->cfg.step_lag - EQ_DELAY;
+}
+
+static long index2(const struct chan_read *r, const struct als_twin_step *st, long shift) {
+  return st->j + r->cfg.step_lag - EQ_DELAY + shift;
+}
+
+/* track 2 has no sample-locked numbering, so its first bit is found by the fewest pass-1 errors */
+static void align_track2(struct chan_read *r) {
+  double phase = als_chan_get(r->chan, "t2_phase"), period = 1.0 - als_chan_get(r->chan, "t2_offset");
+  long guess = (long)ceil(((double)r->start - phase) / period), best_errors = -1, shift, i;
+  for (shift = guess - SHIFT_SEARCH; shift <= guess + SHIFT_SEARCH; shift++) {
+    long e = 0;
+    for (i = 0; i < r->rd->step_count && i < 20000; i++) {
+      const struct als_twin_step *st = &r->rd->steps[i];
+      if (st->type == ALS_TWIN_SLIP1 || st->k < 1000) continue;
+      e += (st->llr2 > 0) != als_chan_bit(r->chan, 2, (int)index2(r, st, shift));
+    }
+    if (best_errors < 0 || e < best_errors) {
+      best_errors = e;
+      r->shift2 = shift;
+    }
+  }
+}
+
+void *als_twin_chan_run(void *chan, int start, int stop, const char *bank_path, const char *nn_path) {
+  struct chan_read *r = calloc(1, sizeof(*r));
+  long n = stop - start, k;
+  double *x1 = malloc((size_t)n * sizeof(double)), *x2 = malloc((size_t)n * sizeof(double));
+  als_twin_default(&r->cfg);
+  if (als_twin_load_bank(&r->cfg, bank_path) || (nn_path && nn_path[0] && als_twin_load_nn(&r->cfg, nn_path))) {
+    fprintf(stderr, "als twin: cannot read %s or %s\n", bank_path, nn_path ? nn_path : "");
+    free(x1);
+    free(x2);
+    free(r);
+    return NULL;
+  }
+  r->cfg.step_lag = EQ_DELAY;
+  r->chan = chan;
+  r->start = start;
+  for (k = 0; k < n; k++) {
+    x1[k] = als_chan_sample(chan, 1, start + k);
+    x2[k] = als_chan_sample(chan, 2, start + k);
+  }
+  r->rd = als_twin_run(&r->cfg, x1, x2, n);
+  free(x1);
+  free(x2);
+  align_track2(r);
+  return r;
+}
+
+int als_twin_chan_errors(void *handle, int track, int pass, int first_bit, int bits, int *errors) {
+  const struct chan_read *r = handle;
+  long i;
+  int count = 0;
+  *errors = 0;
+  if (!r || (pass == 2 && !r->cfg.nn.loaded)) return -1;
+  for (i = 0; i < r->rd->step_count; i++) {
+    const struct als_twin_step *st = &r->rd->steps[i];
+    long index;
+    double llr;
+    if (track == 1 && st->type == ALS_TWIN_SLIP2) continue;
+    if (track == 2 && st->type == ALS_TWIN_SLIP1) continue;
+    index = track == 1 ? index1(r, st) : index2(r, st, r->shift2);
+    if (index < first_bit || index >= (long)first_bit + bits) continue;
+    if (track == 1) llr = pass == 2 ? st->pass2_llr1 : st->llr1;
+    else llr = pass == 2 ? st->pass2_llr2 : st->llr2;
+    *errors += (llr > 0) != als_chan_bit(r->chan, track, (int)index);
+    count++;
+  }
+  return count;
+}
+
+void als_twin_chan_free(void *handle) {
+  struct chan_read *r = handle;
+  if (!r) return;
+  als_twin_free(r->rd);
+  free(r);
 }

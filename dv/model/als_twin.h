@@ -9,6 +9,23 @@ extern "C" {
 
 enum { ALS_TWIN_NORMAL = 0, ALS_TWIN_SLIP2 = 1, ALS_TWIN_SLIP1 = 2 };
 
+#define ALS_TWIN_NN_INPUTS 20
+#define ALS_TWIN_NN_HIDDEN 8
+#define ALS_TWIN_NN_LAYERS 4
+
+/* perceptron in float, inputs in sample and LLR units, estimates in sample units; zero weights
+   (loaded 0) skip pass 2 */
+struct als_twin_nn {
+  int loaded;
+  int llr_shift;
+  double w1[ALS_TWIN_NN_HIDDEN][ALS_TWIN_NN_INPUTS];
+  double b1[ALS_TWIN_NN_HIDDEN];
+  double wh[ALS_TWIN_NN_LAYERS - 1][ALS_TWIN_NN_HIDDEN][ALS_TWIN_NN_HIDDEN];
+  double bh[ALS_TWIN_NN_LAYERS - 1][ALS_TWIN_NN_HIDDEN];
+  double wo[2][ALS_TWIN_NN_HIDDEN];
+  double bo[2];
+};
+
 /* coefficients and targets in the integer units of a bank, gains as register fields;
    ted_target 1 weights the tracking decisions by the own target of track 2 (divided by 32),
    step_lag 5 pairs each step with the equalized samples that hold its bits, loop_only skips detection */
@@ -21,6 +38,7 @@ struct als_twin_config {
   int ted_target;
   int loop_only;
   int step_lag;
+  struct als_twin_nn nn;
 };
 
 struct als_twin_step {
@@ -30,6 +48,8 @@ struct als_twin_step {
   double tau;
   double y1, y2;
   double llr1, llr2;
+  double clean1, clean2;
+  double pass2_llr1, pass2_llr2;
 };
 
 struct als_twin_read {
@@ -46,10 +66,21 @@ struct als_twin_read {
 
 void als_twin_default(struct als_twin_config *cfg);
 int als_twin_load_bank(struct als_twin_config *cfg, const char *path);
+int als_twin_load_nn(struct als_twin_config *cfg, const char *path);
+void als_twin_nn_eval(const struct als_twin_nn *nn, const double x[ALS_TWIN_NN_INPUTS], double est[2]);
+
+/* media-noise test channel at an electronic-noise SNR */
+void als_twin_media_channel(void *chan, double snr_db);
 
 /* one read of n samples per reader, starting at sample 0 */
 struct als_twin_read *als_twin_run(const struct als_twin_config *cfg, const double *x1, const double *x2, long n);
 void als_twin_free(struct als_twin_read *read);
+
+/* one read of a channel between sample indices start and stop, detected by the twin, and its decision
+   errors on the written bits first_bit to first_bit + bits - 1 of a track; pass is 1 or 2 */
+void *als_twin_chan_run(void *chan, int start, int stop, const char *bank_path, const char *nn_path);
+int als_twin_chan_errors(void *handle, int track, int pass, int first_bit, int bits, int *errors);
+void als_twin_chan_free(void *handle);
 
 #ifdef __cplusplus
 }

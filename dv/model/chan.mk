@@ -2,8 +2,9 @@ CHAN_SRC := dv/model
 CHAN_BUILD := $(BUILD)/chan
 CHAN_CFLAGS := -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Wextra -I$(CHAN_SRC)
 CHAN_LIBS := -lm
+CHAN_MODEL_C := $(wildcard $(CHAN_SRC)/als_model*.c)
 
-.PHONY: test-chan twin-loop twin-ber
+.PHONY: test-chan twin-loop twin-ber train-nnp
 
 $(CHAN_BUILD):
 	mkdir -p $@
@@ -14,8 +15,9 @@ $(CHAN_BUILD)/test_chan: $(CHAN_SRC)/test_chan.c $(CHAN_SRC)/als_chan.c $(CHAN_S
 $(CHAN_BUILD)/libals_chan.so: $(CHAN_SRC)/als_chan.c $(CHAN_SRC)/als_chan.h | $(CHAN_BUILD)
 	$(CC) $(CHAN_CFLAGS) -fPIC -shared -o $@ $(filter %.c,$^) $(CHAN_LIBS)
 
-$(CHAN_BUILD)/run_twin: $(CHAN_SRC)/run_twin.c $(CHAN_SRC)/als_twin.c $(CHAN_SRC)/als_chan.c \
-                        $(CHAN_SRC)/als_twin.h $(CHAN_SRC)/als_chan.h | $(CHAN_BUILD)
+# the training dump runs the bit-exact model, so the twin driver links it
+$(CHAN_BUILD)/run_twin: $(CHAN_SRC)/run_twin.c $(CHAN_SRC)/als_twin.c $(CHAN_SRC)/als_chan.c $(CHAN_MODEL_C) \
+                        $(wildcard $(CHAN_SRC)/*.h) | $(CHAN_BUILD)
 	$(CC) $(CHAN_CFLAGS) -o $@ $(filter %.c,$^) $(CHAN_LIBS)
 
 test-chan: $(CHAN_BUILD)/test_chan
@@ -24,5 +26,14 @@ test-chan: $(CHAN_BUILD)/test_chan
 twin-loop: $(CHAN_BUILD)/run_twin
 	$(CHAN_BUILD)/run_twin loop dv/tests/cases/bank_default.txt
 
+# pass 1 and pass 2 on the reads of the rtl ber tests (dv/tests/ber_tests.txt), twin and bit-exact model
+BER_READS := 41:26 42:28 43:30
+
 twin-ber: $(CHAN_BUILD)/run_twin
 	$(CHAN_BUILD)/run_twin ber dv/tests/cases/bank_default.txt noiseless 26 24 22
+	$(CHAN_BUILD)/run_twin media-ber-model dv/tests/cases/nnp_bank.txt dv/tests/cases/bank_default.txt \
+	  dv/tests/cases/nnp_float.txt 6 $(BER_READS)
+
+# perceptron bank and float weights in dv/tests/cases, from bit-exact pass-1 steps of the training seeds
+train-nnp: $(CHAN_BUILD)/run_twin
+	python3 dv/scripts/train_nnp.py --build $(BUILD)

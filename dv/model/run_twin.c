@@ -4,6 +4,8 @@
 #include <string.h>
 
 #include "als_chan.h"
+#include "als_model.h"
+#include "als_model_int.h"
 #include "als_twin.h"
 
 #define EQ_DELAY 5
@@ -268,13 +270,248 @@ static int run_ber(struct als_twin_config *cfg, int argc, char **argv) {
   return result;
 }
 
+/* media-noise reads: full sectors back to back, read from the first preamble into the next one */
+#define SECTOR_BITS 36864
+#define HEADER_BITS (PREAMBLE + 32)
+#define READ_LEAD 8
+
+/* sync marks are accepted with up to four wrong early decisions, because at the lower SNRs the early
+   decisions of the media-noise channel miss a mark with one in some sectors */
+#define MEDIA_FRAME 0x42800040u
+
+struct media_read {
+  void *chan;
+  int sectors;
+  long start, stop;
+};
+
+static long media_sector_start(int sector) { return (long)sector * (HEADER_BITS + SECTOR_BITS); }
+
+static void media_read_open(struct media_read *rd, int seed, double snr_db, int sectors) {
+  int s, t;
+  rd->chan = als_chan_create(seed);
+  als_twin_media_channel(rd->chan, snr_db);
+  for (s = 0; s <= sectors; s++)
+    for (t = 1; t <= 2; t++) als_chan_write_sector(rd->chan, t, PREAMBLE, SYNC_MARK, SECTOR_BITS, ALS_CHAN_RANDOM);
+  rd->sectors = sectors;
+  rd->start = READ_LEAD;
+  rd->stop = (media_sector_start(sectors) + 128) & ~1L;
+}
+
+/* the bit-exact model over one read, bank file written into bank 1 and swapped in */
+static void *model_read(struct media_read *rd, const char *bank_path, const char *nn_path) {
+  void *m = als_mdl_create();
+  const char *paths[2] = {bank_path, nn_path};
+  char line[256];
+  long c, cycles = rd->stop / 2 + 400;
+  int p;
+  for (p = 0; p < 2; p++) {
+    FILE *f = paths[p] && paths[p][0] ? fopen(paths[p], "r") : NULL;
+    unsigned offset, value;
+    if (!f) continue;
+    while (fgets(line, sizeof line, f))
+      if (line[0] != '#' && sscanf(line, "%x %x", &offset, &value) == 2) {
+        als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+        als_mdl_apb_write(m, 0x2000 + (int)offset, value);
+      }
+    fclose(f);
+  }
+  als_mdl_apb_write(m, 0x0004, 4);
+  als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+  als_mdl_apb_write(m, 0x0014, MEDIA_FRAME);
+  for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+  for (c = 0; c < cycles; c++) {
+    long k = 2 * c;
+    int gate = k >= rd->start && k < rd->stop;
+    als_mdl_cycle(m, 1, als_chan_sample(rd->chan, 1, k), als_chan_sample(rd->chan, 1, k + 1),
+                  als_chan_sample(rd->chan, 2, k), als_chan_sample(rd->chan, 2, k + 1), gate);
+  }
+  als_mdl_flush(m);
+  return m;
+}
+
+/* per step of pass 1: type, first, last real, bank, y1, y2, llr1, llr2, the expected values times 32 of the
+   written bits and whether each is known */
+#define DUMP_FIELDS 12
+
+static int rec_sample(unsigned lo, unsigned hi, int which) {
+  int v = which == 1 ? (int)(((lo >> 31) | (hi << 1)) & 255u) : (int)((hi >> 7) & 255u);
+  return v >= 128 ? v - 256 : v;
+}
+
+static long dump_read(FILE *out, struct media_read *rd, void *m, long *mismatches) {
+  long cur[2] = {-1, -1}, pos[2] = {0, 0}, steps = 0;
+  int sector[2] = {-1, -1};
+  int lo, hi, llr1, llr2;
+  while (als_mdl_step1_pop(m, &lo, &hi, &llr1, &llr2)) {
+    unsigned ulo = (unsigned)lo, uhi = (unsigned)hi;
+    int type = (int)(ulo & 3u), t;
+    int adv[2] = {type == ALS_ST_NORMAL || type == ALS_ST_SLIP1, type == ALS_ST_NORMAL || type == ALS_ST_SLIP2};
+    long next[2];
+    int32_t rec[DUMP_FIELDS];
+    memset(rec, 0, sizeof rec);
+    if (ulo >> SR_SOR & 1) cur[0] = cur[1] = -1;
+
+    /* written-bit index of each advanced track, from the data flags or by counting on */
+    for (t = 0; t < 2; t++) {
+      int flags = (int)(ulo >> (t ? SR_DAT2 : SR_DAT1)) & 7;
+      next[t] = cur[t];
+      if (!adv[t]) continue;
+      if (flags & 1) {
+        if (flags & 2) {
+          sector[t]++;
+          pos[t] = 0;
+        }
+        next[t] = media_sector_start(sector[t]) + HEADER_BITS + pos[t]++;
+        if (cur[t] >= 0 && next[t] != cur[t] + 1) ++*mismatches;
+      } else if (cur[t] >= 0) {
+        next[t] = cur[t] + 1;
+      }
+    }
+    rec[0] = type;
+    rec[1] = (int)(ulo >> SR_SOR & 1);
+    rec[2] = (int)(ulo >> SR_EOR & 1);
+    rec[3] = (int)(ulo >> SR_BANK & 1);
+    rec[4] = rec_sample(ulo, uhi, 1);
+    rec[5] = rec_sample(ulo, uhi, 2);
+    rec[6] = llr1;
+    rec[7] = llr2;
+    if (type != ALS_ST_PAD && cur[0] >= 2 && cur[1] >= 2) {
+      void *c = rd->chan;
+      int state = als_chan_bit(c, 1, (int)cur[0]) << 3 | als_chan_bit(c, 1, (int)cur[0] - 1) << 2 |
+                  als_chan_bit(c, 2, (int)cur[1]) << 1 | als_chan_bit(c, 2, (int)cur[1] - 1);
+      int a = adv[0] ? als_chan_bit(c, 1, (int)next[0]) : 0, b = adv[1] ? als_chan_bit(c, 2, (int)next[1]) : 0;
+      int bin = (int)(ulo >> 2 & 15u);
+      int err, e1, e2;
+      uint32_t own = als_mdl_apb_read(m, 0x1100 + 0x1000 * rec[3], &err);
+      uint32_t cross = als_mdl_apb_read(m, 0x1104 + 0x1000 * rec[3], &err);
+      als_det_expected_x32(own, cross, type, bin, state, a, b, &e1, &e2);
+      rec[8] = e1;
+      rec[9] = e2;
+      rec[10] = adv[0];
+      rec[11] = adv[1];
+    }
+    cur[0] = next[0];
+    cur[1] = next[1];
+    fwrite(rec, sizeof rec, 1, out);
+    steps++;
+  }
+  return steps;
+}
+
+static int run_dump(int argc, char **argv) {
+  static const double snrs[3] = {26, 28, 30};
+  FILE *out;
+  int a, i;
+  if (argc < 3) return 2;
+  out = fopen(argv[1], "wb");
+  if (!out) {
+    fprintf(stderr, "cannot write %s\n", argv[1]);
+    return 2;
+  }
+  for (a = 2; a < argc; a++)
+    for (i = 0; i < 3; i++) {
+      struct media_read rd;
+      long mismatches = 0, steps;
+      void *m;
+      media_read_open(&rd, atoi(argv[a]), snrs[i], 2);
+      m = model_read(&rd, argv[0], NULL);
+      steps = dump_read(out, &rd, m, &mismatches);
+      printf("seed %s snr %.0f: %ld steps, %ld data-flag mismatches\n", argv[a], snrs[i], steps, mismatches);
+      fflush(stdout);
+      als_mdl_free(m);
+      als_chan_free(rd.chan);
+      if (mismatches) return 1;
+    }
+  fclose(out);
+  return 0;
+}
+
+/* decision errors of the bit-exact model's steps on the data bits, pass 1 or 2 */
+static void model_errors(struct media_read *rd, void *m, int pass, long errors[2], long bits[2]) {
+  int sector[2] = {-1, -1}, lo, hi, llr[2], t;
+  long pos[2] = {0, 0};
+  while (pass == 1 ? als_mdl_step1_pop(m, &lo, &hi, &llr[0], &llr[1]) : als_mdl_step_pop(m, &lo, &hi, &llr[0], &llr[1])) {
+    unsigned ulo = (unsigned)lo;
+    int type = (int)(ulo & 3u);
+    for (t = 0; t < 2; t++) {
+      int flags = (int)(ulo >> (t ? SR_DAT2 : SR_DAT1)) & 7;
+      long index;
+      if (type == ALS_ST_PAD || type == (t ? ALS_ST_SLIP1 : ALS_ST_SLIP2) || !(flags & 1)) continue;
+      if (flags & 2) {
+        sector[t]++;
+        pos[t] = 0;
+      }
+      index = media_sector_start(sector[t]) + HEADER_BITS + pos[t]++;
+      errors[t] += (llr[t] > 0) != als_chan_bit(rd->chan, t + 1, (int)index);
+      bits[t]++;
+    }
+  }
+}
+
+/* pass-1 and pass-2 errors of the twin over the data fields of media-noise reads */
+static int run_media_ber(int argc, char **argv, const char *nn_bank) {
+  const char *bank = argv[0], *nn = argv[1];
+  int sectors = atoi(argv[2]), i, s, t, pass;
+  if (sectors < 1) return 2;
+  for (i = 3; i < argc; i++) {
+    int seed = 0;
+    double snr = 0;
+    long errors[2][2] = {{0, 0}, {0, 0}}, bits[2] = {0, 0};
+    struct media_read rd;
+    void *h;
+    if (sscanf(argv[i], "%d:%lf", &seed, &snr) != 2) return 2;
+    media_read_open(&rd, seed, snr, sectors);
+    h = als_twin_chan_run(rd.chan, (int)rd.start, (int)rd.stop, bank, nn);
+    if (!h) return 2;
+    for (s = 0; s < sectors; s++)
+      for (t = 0; t < 2; t++)
+        for (pass = 0; pass < 2; pass++) {
+          int e = 0;
+          int n = als_twin_chan_errors(h, t + 1, pass + 1, (int)(media_sector_start(s) + HEADER_BITS), SECTOR_BITS, &e);
+          if (n < 0) return 2;
+          errors[t][pass] += e;
+          if (pass == 0) bits[t] += n;
+        }
+    als_twin_chan_free(h);
+    for (t = 0; t < 2; t++)
+      printf("twin      seed %d snr %.0f track %d: %ld bits, pass 1 %ld errors (%.3e), pass 2 %ld errors (%.3e), "
+             "ratio %.3f\n",
+             seed, snr, t + 1, bits[t], errors[t][0], (double)errors[t][0] / bits[t], errors[t][1],
+             (double)errors[t][1] / bits[t], errors[t][0] ? (double)errors[t][1] / errors[t][0] : 0.0);
+    if (nn_bank) {
+      long model_errors_of[2][2] = {{0, 0}, {0, 0}}, model_bits[2][2] = {{0, 0}, {0, 0}};
+      void *m = model_read(&rd, bank, nn_bank);
+      model_errors(&rd, m, 1, model_errors_of[0], model_bits[0]);
+      model_errors(&rd, m, 2, model_errors_of[1], model_bits[1]);
+      for (t = 0; t < 2; t++)
+        printf("bit-exact seed %d snr %.0f track %d: %ld bits, pass 1 %ld errors (%.3e), pass 2 %ld errors (%.3e), "
+               "ratio %.3f\n",
+               seed, snr, t + 1, model_bits[1][t], model_errors_of[0][t],
+               (double)model_errors_of[0][t] / model_bits[0][t], model_errors_of[1][t],
+               (double)model_errors_of[1][t] / model_bits[1][t],
+               model_errors_of[0][t] ? (double)model_errors_of[1][t] / model_errors_of[0][t] : 0.0);
+      als_mdl_free(m);
+    }
+    fflush(stdout);
+    als_chan_free(rd.chan);
+  }
+  return 0;
+}
+
 int main(int argc, char **argv) {
   struct als_twin_config cfg;
   als_twin_default(&cfg);
   if (argc < 3) {
-    fprintf(stderr, "usage: run_twin loop bank-file | run_twin ber bank-file noiseless|snr-db ...\n");
+    fprintf(stderr, "usage: run_twin loop bank-file | run_twin ber bank-file noiseless|snr-db ... |\n"
+                    "       run_twin dump bank-file out-file seed ... |\n"
+                    "       run_twin media-ber bank-file nn-file sectors seed:snr-db ... |\n"
+                    "       run_twin media-ber-model nn-bank-file bank-file nn-file sectors seed:snr-db ...\n");
     return 2;
   }
+  if (!strcmp(argv[1], "dump")) return run_dump(argc - 2, argv + 2);
+  if (!strcmp(argv[1], "media-ber")) return argc < 6 ? 2 : run_media_ber(argc - 2, argv + 2, NULL);
+  if (!strcmp(argv[1], "media-ber-model")) return argc < 7 ? 2 : run_media_ber(argc - 3, argv + 3, argv[2]);
   if (als_twin_load_bank(&cfg, argv[2])) {
     fprintf(stderr, "cannot read bank %s\n", argv[2]);
     return 2;
