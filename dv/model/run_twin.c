@@ -275,9 +275,9 @@ static int run_ber(struct als_twin_config *cfg, int argc, char **argv) {
 #define HEADER_BITS (PREAMBLE + 32)
 #define READ_LEAD 8
 
-/* sync marks are accepted with up to four wrong early decisions, because at the lower SNRs the early
-   decisions of the media-noise channel miss a mark with one in some sectors */
-#define MEDIA_FRAME 0x42800040u
+/* sync marks are accepted with up to five wrong early decisions, because on this channel the early
+   decisions miss a mark with one in some sectors; the preamble stays 11 bits away from the mark */
+#define MEDIA_FRAME 0x52800040u
 
 struct media_read {
   void *chan;
