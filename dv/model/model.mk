@@ -21,4 +21,5 @@ $(MODEL_BUILD)/libals_model.so: $(MODEL_C) $(MODEL_H) | $(MODEL_BUILD)
 	$(CC) $(MODEL_CFLAGS) -fPIC -shared -o $@ $(filter %.c,$^) -lm
 
 test-model: $(MODEL_BUILD)/test_model
-	dv/scripts/run_check.sh $(MODEL_BUILD)/test_model.log $(MODEL_BUILD)/test_model dv/tests/cases/bank_default.txt
+	dv/scripts/run_check.sh $(MODEL_BUILD)/test_model.log $(MODEL_BUILD)/test_model dv/tests/cases/bank_default.txt \
+	  dv/tests/cases/nnp_bank.txt

@@ -1452,6 +1452,98 @@ static void read_end_test(const bank_t *b, double offset, int noiseless)
     als_chan_free(chan);
 }
 
+/* pass 2 against the perceptron stream and the detector pass alone on the cleaned steps, with a trained
+   perceptron in bank 1 and a noisy read */
+#define PASS2_STEPS 20000
+
+static void pass2_test(const bank_t *b, const char *nn_path)
+{
+    static int lo1[PASS2_STEPS], hi1[PASS2_STEPS], llr1[PASS2_STEPS][2];
+    static int lo2[PASS2_STEPS], hi2[PASS2_STEPS], llr2[PASS2_STEPS][2];
+    static int y1[PASS2_STEPS], y2[PASS2_STEPS], l1[PASS2_STEPS], l2[PASS2_STEPS], d1[PASS2_STEPS], d2[PASS2_STEPS];
+    static unsigned rec[PASS2_STEPS];
+    static unsigned long long out[PASS2_STEPS];
+    static als_mdl_nn_bank_t nn[2];
+    void *chan = als_chan_create(97);
+    void *m = als_mdl_create();
+    FILE *f = fopen(nn_path, "r");
+    char line[256];
+    int n1 = 0;
+    int n2 = 0;
+    int entries = 0;
+    int record_errors = 0;
+    int llr_errors = 0;
+    int cleaned = 0;
+    int i;
+
+    check(f != NULL, "perceptron bank loads");
+    if (!f)
+        return;
+    memset(nn, 0, sizeof(nn));
+    while (fgets(line, sizeof(line), f)) {
+        unsigned offset;
+        unsigned value;
+        int v;
+        if (line[0] == '#' || sscanf(line, "%x %x", &offset, &value) != 2)
+            continue;
+        v = (int)(value & 255u) >= 128 ? (int)(value & 255u) - 256 : (int)(value & 255u);
+        if (offset >= 0x400 && offset < 0x400 + 4 * 368)
+            nn[1].w[(offset - 0x400) / 4] = v;
+        else if (offset >= 0xA00 && offset < 0xA00 + 4 * 34)
+            nn[1].b[(offset - 0xA00) / 4] = v;
+        else if (offset == 0xB00)
+            nn[1].shifts = (int)value;
+        idle(m, 1);
+        als_mdl_apb_write(m, 0x2000 + (int)offset, value);
+        entries++;
+    }
+    fclose(f);
+    check(entries == 368 + 34 + 1, "perceptron bank holds every weight, bias and the shift word");
+
+    als_chan_set(chan, "jitter", 0.1);
+    als_chan_set(chan, "snr_db", 28);
+    als_chan_write_sector(chan, 1, PREAMBLE, SYNC_MARK, 12000, ALS_CHAN_RANDOM);
+    als_chan_write_sector(chan, 2, PREAMBLE, SYNC_MARK, 12000, ALS_CHAN_RANDOM);
+    install_bank(m, b);
+    idle(m, 10);
+    read_samples(m, chan, 0, 6000);
+    idle(m, 40);
+    als_mdl_flush(m);
+    while (n1 < PASS2_STEPS && als_mdl_step1_pop(m, &lo1[n1], &hi1[n1], &llr1[n1][0], &llr1[n1][1]))
+        n1++;
+    while (n2 < PASS2_STEPS && als_mdl_step_pop(m, &lo2[n2], &hi2[n2], &llr2[n2][0], &llr2[n2][1]))
+        n2++;
+    check(n1 == n2 && n1 > 12000 && n1 < PASS2_STEPS, "every step leaves pass 1 and pass 2 once");
+
+    for (i = 0; i < n1; i++) {
+        rec[i] = (unsigned)lo1[i] & 0x7FFFFFFFu;
+        y1[i] = rec_y1(lo1[i], hi1[i]);
+        y2[i] = (int)(((unsigned)hi1[i] >> 7) & 255u) >= 128 ? (int)(((unsigned)hi1[i] >> 7) & 255u) - 256
+                                                                 : (int)(((unsigned)hi1[i] >> 7) & 255u);
+        l1[i] = llr1[i][0];
+        l2[i] = llr1[i][1];
+    }
+    als_mdl_nn_stream(nn, n1, rec, y1, y2, l1, l2, out);
+    for (i = 0; i < n1 && i < n2; i++) {
+        unsigned long long mine = ((unsigned long long)(unsigned)hi2[i] << 32 | (unsigned)lo2[i]) & ((1ULL << 47) - 1);
+        if (mine != out[i])
+            record_errors++;
+        if (rec_y1(lo2[i], hi2[i]) != y1[i] || ((unsigned)hi2[i] >> 7 & 255u) != ((unsigned)hi1[i] >> 7 & 255u))
+            cleaned++;
+    }
+    als_mdl_det_run2(lo2, hi2, n2, 4, 0, 0, b->own, b->cross, d1, d2);
+    for (i = 0; i < n2; i++)
+        if (d1[i] != llr2[i][0] || d2[i] != llr2[i][1])
+            llr_errors++;
+    printf("pass 2: %d steps, %d with cleaned samples, %d record and %d llr mismatches\n", n2, cleaned, record_errors,
+           llr_errors);
+    check(cleaned > n2 / 2, "the trained perceptron changes most samples");
+    check(record_errors == 0, "cleaned steps equal the perceptron stream of the pass-1 steps");
+    check(llr_errors == 0, "pass-2 LLRs equal the detector pass alone on the cleaned steps");
+    als_mdl_free(m);
+    als_chan_free(chan);
+}
+
 static void print_bank(const bank_t *b)
 {
     int f;
@@ -1512,6 +1604,8 @@ int main(int argc, char **argv)
     lms_swap_test(&fallback, 1, 0.0);
     lms_swap_test(&fallback, 0, 0.0);
     lms_swap_test(&fallback, 1, 5e-4);
+    if (fitted.source[0])
+        pass2_test(&fitted, argc > 2 ? argv[2] : "dv/tests/cases/nnp_bank.txt");
 
     printf("%d checks, %d failures\n", checks, failures);
     return failures ? 1 : 0;
