@@ -177,7 +177,7 @@ def finetune(layers, shifts, x, y, mask, epochs, rng, frozen):
     for epoch in range(epochs):
         order = rng.permutation(len(x))
         for start in range(0, len(x), 4096):
-            batch = order[start:start + 2048 * 2]
+            batch = order[start:start + 4096]
             acts, raws = [x[batch]], []
             for layer, (w, b) in enumerate(master):
                 wq, bq = sat(np.round(w), 8).astype(np.int64), sat(np.round(b), 8).astype(np.int64)

@@ -36,6 +36,28 @@ package als_top_pkg;
     input longint j
   );
 
+  // double-precision twin on the same channel
+  import "DPI-C" function void als_twin_media_channel(
+    input chandle chan,
+    input real snr_db
+  );
+  import "DPI-C" function chandle als_twin_chan_run(
+    input chandle chan,
+    input int start,
+    input int stop,
+    input string bank_path,
+    input string nn_path
+  );
+  import "DPI-C" function int als_twin_chan_errors(
+    input chandle handle,
+    input int track,
+    input int pass,
+    input int first_bit,
+    input int bits,
+    output int errors
+  );
+  import "DPI-C" function void als_twin_chan_free(input chandle handle);
+
   // register table of the software header
   import "DPI-C" function int als_regs_count();
   import "DPI-C" function int als_regs_offset(input int index);
@@ -50,6 +72,7 @@ package als_top_pkg;
   import "DPI-C" function int unsigned als_regs_sticky_under(input int track);
 
   localparam int CHAN_RANDOM = -1;
+  localparam int CHAN_ALL_TRANSITION = -2;
   localparam int KIND_PRINT_LIMIT = 5;
 
   int unsigned error_count = 0;
@@ -359,6 +382,75 @@ package als_top_pkg;
              track,
              sectors.size(),
              position
+             ));
+    endfunction
+  endclass
+
+  // pass-1 steps at the unit boundary against the model's, and their decisions on the written bits
+  typedef struct {
+    int rec;
+    int llr1;
+    int llr2;
+  } pass1_step_t;
+
+  class pass1_check;
+    chandle chan;
+    pass1_step_t seen[$];
+    pass1_step_t expected[$];
+    longint compared = 0;
+    int firsts[2][$];
+    int sector[2] = '{-1, -1};
+    int position[2] = '{0, 0};
+    longint bits[2] = '{0, 0};
+    longint bit_errors[2] = '{0, 0};
+
+    function new(chandle channel);
+      chan = channel;
+    endfunction
+
+    // data bits of one step, in the order they were written
+    function void count(pass1_step_t step);
+      int kind = step.rec & 3;
+      for (int track = 0; track < 2; track++) begin
+        int flags = (step.rec >> (track == 0 ? 9 : 12)) & 7;
+        int llr = track == 0 ? step.llr1 : step.llr2;
+        if (kind == 3 || kind == (track == 0 ? 1 : 2) || (flags & 1) == 0) continue;
+        if ((flags & 2) != 0) begin
+          sector[track]++;
+          position[track] = 0;
+        end
+        if (sector[track] < 0 || sector[track] >= firsts[track].size()) continue;
+        if ((llr > 0) != (als_chan_bit(chan, track + 1, firsts[track][sector[track]] + position[track]) != 0))
+          bit_errors[track]++;
+        bits[track]++;
+        position[track]++;
+      end
+    endfunction
+
+    function void compare();
+      while (seen.size() != 0 && expected.size() != 0) begin
+        pass1_step_t step = seen.pop_front();
+        pass1_step_t model = expected.pop_front();
+        if (step != model)
+          fail($sformatf(
+               "pass 1 step %0d record %08h llr %0d %0d, model %08h llr %0d %0d",
+               compared,
+               step.rec,
+               step.llr1,
+               step.llr2,
+               model.rec,
+               model.llr1,
+               model.llr2
+               ));
+        count(step);
+        compared++;
+      end
+    endfunction
+
+    function void finish();
+      if (seen.size() != 0 || expected.size() != 0)
+        fail($sformatf(
+             "pass 1: %0d steps at the boundary and %0d in the model left over", seen.size(), expected.size()
              ));
     endfunction
   endclass

@@ -8,11 +8,10 @@ module als_top_tb;
   localparam longint HEADER_SPAN = longint'(HEADER_BITS);
   localparam int SECTOR_DATA_BITS = 36864;
   localparam int unsigned SYNC_MARK = 32'h1ACF_FC1D;
-  // the output buffers are sized for the two-pass pipeline; with pass 1 alone the default of 590 would
-  // leave more beats waiting than a buffer holds, so the tests program a shorter latency
-  localparam longint LATENCY_ONE_PASS = 400;
+  localparam longint LATENCY_RESET = 590;
   localparam int REG_LATENCY = 'h0010;
-  longint LATENCY = LATENCY_ONE_PASS;
+  longint LATENCY = LATENCY_RESET;
+  bit latency_set = 0;
   localparam longint READ_LEAD = 8;
   localparam longint EQ_DELAY = 5;
   localparam longint DRAIN_CYCLES = 1400;
@@ -21,6 +20,7 @@ module als_top_tb;
   localparam int REG_CTRL = 'h0004;
   localparam int REG_STATUS = 'h0008;
   localparam int REG_STICKY = 'h000C;
+  localparam int REG_FRAME = 'h0014;
   localparam int REG_SYNC1 = 'h0018;
   localparam int REG_SYNC2 = 'h001C;
   localparam int REG_SATCNT1 = 'h0040;
@@ -132,6 +132,8 @@ module als_top_tb;
   int seed = 0;
   longint budget = 0;
   string bank_file;
+  string nn_bank_file;
+  string nn_float_file;
   string note;
   chandle chan;
   chandle model;
@@ -157,6 +159,10 @@ module als_top_tb;
   bank_check banks1;
   bank_check banks2;
   bit swap_test = 0;
+  int data_pattern = CHAN_RANDOM;
+  pass1_check pass1;
+  bit ber_test = 0;
+  real ber_snr = 0.0;
   int miss1_sector = -1;
   longint stall_resume = -1;
 
@@ -179,6 +185,8 @@ module als_top_tb;
     int read;
   } window_t;
   window_t windows[$];
+  window_t read_plan[$];
+  sector_t planned[$];
   longint chan_origin = 0;
   bit chan_started = 0;
   longint first_read_cycle = -1;
@@ -251,6 +259,7 @@ module als_top_tb;
     if (offset == 'h100 || offset == 'h104) return 1;
     if (offset >= 'h400 && offset < 'h400 + 4 * 368) return 1;
     if (offset >= 'hA00 && offset < 'hA00 + 4 * 34) return 1;
+    if (offset == 'hB00) return 1;
     return 0;
   endfunction
 
@@ -384,6 +393,18 @@ module als_top_tb;
     if (te_valid_o === 1'b1) port_te.push_back(int'(te_data_o));
   endtask
 
+  // steps leaving pass 1, lane 0 first
+  task automatic watch_pass1();
+    for (int lane = 0; lane < 2; lane++)
+    if (dut.det_vld[lane] === 1'b1) begin
+      pass1_step_t step;
+      step.rec  = int'(dut.det_rec[31*lane+:31]);
+      step.llr1 = int'($signed(dut.det_llr1[14*lane+:14]));
+      step.llr2 = int'($signed(dut.det_llr2[14*lane+:14]));
+      pass1.seen.push_back(step);
+    end
+  endtask
+
   task automatic pop_model();
     int te, tdata, tkeep, tlast, due, depart;
     int rec_lo, rec_hi, llr1, llr2;
@@ -423,6 +444,15 @@ module als_top_tb;
       if (banks2 != null) banks2.take(rec_lo);
       if ((rec_lo & 3) == 1) slips2++;
       if ((rec_lo & 3) == 2) slips1++;
+    end
+    while (als_mdl_step1_pop(
+        model, rec_lo, rec_hi, llr1, llr2
+    ) != 0) begin
+      pass1_step_t step;
+      step.rec  = rec_lo & 32'h7FFF_FFFF;
+      step.llr1 = llr1;
+      step.llr2 = llr2;
+      pass1.expected.push_back(step);
     end
   endtask
 
@@ -468,9 +498,11 @@ module als_top_tb;
     watch_stream(1, t1_tvalid_o, t1_tready_i, t1_tdata_o, t1_tkeep_o, t1_tlast_o, stream1);
     watch_stream(2, t2_tvalid_o, t2_tready_i, t2_tdata_o, t2_tkeep_o, t2_tlast_o, stream2);
     watch_te();
+    watch_pass1();
 
     pop_model();
     compare_te();
+    pass1.compare();
     stream1.compare();
     stream2.compare();
   endtask
@@ -568,6 +600,8 @@ module als_top_tb;
     stream2.ready_history.delete();
     port_te.delete();
     model_te.delete();
+    pass1.seen.delete();
+    pass1.expected.delete();
     gate_history.delete();
     first_read_cycle = -1;
     pending = '{0, 0};
@@ -638,6 +672,7 @@ module als_top_tb;
     window.stop  = stop;
     window.read  = reads_planned;
     windows.push_back(window);
+    read_plan.push_back(window);
     for (int sector = start_sector; sector < start_sector + sectors; sector++) begin
       int first = int'(sector_start(sector, written_bits)) + HEADER_BITS;
       bit last_one = sector == start_sector + sectors - 1;
@@ -656,8 +691,11 @@ module als_top_tb;
       if (sector != miss1_sector) begin
         written1.sectors.push_back(expected1);
         if (known1 != null) known1.firsts.push_back(first);
+        pass1.firsts[0].push_back(first);
       end
       written2.sectors.push_back(expected2);
+      pass1.firsts[1].push_back(first);
+      planned.push_back(expected1);
       if (known2 != null) known2.firsts.push_back(first);
       kd1.add_sector(
           chan, 1, first,
@@ -672,8 +710,8 @@ module als_top_tb;
   task automatic write_sectors(int count, int data_bits);
     for (int sector = 0; sector < count; sector++) begin
       als_chan_write_sector(chan, 1, PREAMBLE_BITS, sector == miss1_sector ? BAD_MARK : SYNC_MARK,
-                            data_bits, CHAN_RANDOM);
-      als_chan_write_sector(chan, 2, PREAMBLE_BITS, SYNC_MARK, data_bits, CHAN_RANDOM);
+                            data_bits, data_pattern);
+      als_chan_write_sector(chan, 2, PREAMBLE_BITS, SYNC_MARK, data_bits, data_pattern);
     end
   endtask
 
@@ -723,15 +761,15 @@ module als_top_tb;
     error = apb_results[id].error;
   endtask
 
-  task automatic load_bank();
+  // offset-value lines of a bank file into bank 1
+  task automatic load_bank_file(string path);
     int file = 0;
     int offset = 0;
     int unsigned value = 0;
     int count = 0;
-    int unsigned status = 0;
-    file = $fopen(bank_file, "r");
+    file = $fopen(path, "r");
     if (file == 0) begin
-      fail($sformatf("cannot open coefficient bank %s", bank_file));
+      fail($sformatf("cannot open bank file %s", path));
       conclude(0);
     end
     while (!$feof(
@@ -741,7 +779,7 @@ module als_top_tb;
       if ($fgets(line, file) == 0) break;
       if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
       if ($sscanf(line, "%h %h", offset, value) != 2) begin
-        fail($sformatf("unparsed line in %s: %s", bank_file, line));
+        fail($sformatf("unparsed line in %s: %s", path, line));
         continue;
       end
       apb_post(1, BANK1_BASE + offset, value);
@@ -749,8 +787,15 @@ module als_top_tb;
       count++;
     end
     $fclose(file);
-    if (count == 0) fail($sformatf("coefficient bank %s holds no entries", bank_file));
-    apb_post(1, REG_LATENCY, LATENCY[31:0]);
+    if (count == 0) fail($sformatf("bank file %s holds no entries", path));
+  endtask
+
+  // an empty perceptron file name leaves the perceptron all zero, so pass 2 repeats pass 1
+  task automatic load_bank();
+    int unsigned status = 0;
+    load_bank_file(bank_file);
+    if (nn_bank_file != "") load_bank_file(nn_bank_file);
+    if (latency_set) apb_post(1, REG_LATENCY, LATENCY[31:0]);
     apb_post(1, REG_CTRL, CTRL_SWAP);
     apb_drain();
     for (int poll = 0; poll < 64; poll++) begin
@@ -825,6 +870,89 @@ module als_top_tb;
       fail($sformatf("track %0d: sticky overflow bit clear", drops.stream.track));
   endtask
 
+  // pass-2 decisions at the ports and pass-1 decisions at the unit boundary against the twin's on the
+  // same reads; the fixed-point and noise-cancellation targets apply to each track
+  localparam real TWIN_TOLERANCE = 0.10;
+  // SYNC_TOL 5, because on this channel the early decisions miss a mark with one in some sectors; the
+  // preamble stays 11 bits away from the mark
+  localparam int unsigned MEDIA_FRAME = 32'h5280_0040;
+  localparam real RATIO_LIMIT = 0.75;
+
+  task automatic check_ber();
+    longint twin_bits[2] = '{0, 0};
+    longint twin1[2] = '{0, 0};
+    longint twin2[2] = '{0, 0};
+    longint rtl_bits[2];
+    longint rtl1[2];
+    longint rtl2[2];
+    string figures = "";
+    rtl_bits = '{written1.bits, written2.bits};
+    rtl1 = '{pass1.bit_errors[0], pass1.bit_errors[1]};
+    rtl2 = '{written1.bit_errors, written2.bit_errors};
+    foreach (read_plan[index]) begin
+      chandle handle = als_twin_chan_run(chan, int'(read_plan[index].start), int'(read_plan[index].stop),
+                                         bank_file, nn_float_file);
+      if (handle == null) begin
+        fail($sformatf("the twin cannot run read %0d", index));
+        return;
+      end
+      foreach (planned[sector])
+      if (planned[sector].read == read_plan[index].read)
+        for (int track = 1; track <= 2; track++) begin
+          int errors = 0;
+          int bits = als_twin_chan_errors(handle, track, 1, planned[sector].first_bit, planned[sector].count, errors);
+          twin1[track-1] += longint'(errors);
+          twin_bits[track-1] += longint'(bits);
+          if (als_twin_chan_errors(handle, track, 2, planned[sector].first_bit, planned[sector].count, errors) != bits ||
+              bits < 0)
+            fail($sformatf("the twin counts no pass-2 bits in sector %0d", sector));
+          twin2[track-1] += longint'(errors);
+        end
+      als_twin_chan_free(handle);
+    end
+    for (int track = 0; track < 2; track++) begin
+      real twin_ber = real'(twin2[track]) / real'(twin_bits[track]);
+      real rtl_ber = real'(rtl2[track]) / real'(rtl_bits[track]);
+      figures = $sformatf(
+          "%s track%0d bits=%0d pass1=%0d pass2=%0d twin_pass1=%0d twin_pass2=%0d ratio=%.3f twin_ratio=%.3f",
+          figures,
+          track + 1,
+          rtl_bits[track],
+          rtl1[track],
+          rtl2[track],
+          twin1[track],
+          twin2[track],
+          rtl1[track] != 0 ? real'(rtl2[track]) / real'(rtl1[track]) : 0.0,
+          twin1[track] != 0 ? real'(twin2[track]) / real'(twin1[track]) : 0.0
+      );
+      if (twin_bits[track] != rtl_bits[track] || pass1.bits[track] != rtl_bits[track])
+        fail($sformatf(
+             "track %0d: %0d bits at the port, %0d after pass 1, %0d in the twin",
+             track + 1,
+             rtl_bits[track],
+             pass1.bits[track],
+             twin_bits[track]
+             ));
+      if (rtl_ber > twin_ber * (1.0 + TWIN_TOLERANCE) || rtl_ber < twin_ber * (1.0 - TWIN_TOLERANCE))
+        fail($sformatf(
+             "track %0d: pass-2 ber %.3e not within %.0f%% of the twin's %.3e",
+             track + 1,
+             rtl_ber,
+             100 * TWIN_TOLERANCE,
+             twin_ber
+             ));
+      if (real'(rtl2[track]) > RATIO_LIMIT * real'(rtl1[track]))
+        fail($sformatf(
+             "track %0d: pass-2 errors %0d above %.2f times the pass-1 errors %0d",
+             track + 1,
+             rtl2[track],
+             RATIO_LIMIT,
+             rtl1[track]
+             ));
+    end
+    note = $sformatf("%s,%s", note, figures);
+  endtask
+
   // final comparison and summary line
   task automatic conclude(bit complete);
     string verdict;
@@ -846,6 +974,13 @@ module als_top_tb;
             ));
       stream1.finish();
       stream2.finish();
+      pass1.finish();
+      if (pass1.compared == 0) fail("no pass-1 step was compared");
+      if (written1.exact && pass1.bit_errors[0] + pass1.bit_errors[1] != 0)
+        fail($sformatf(
+             "pass 1 decides %0d and %0d bits wrong at zero noise", pass1.bit_errors[0], pass1.bit_errors[1]
+             ));
+      if (ber_test) check_ber();
       if (overflow_test) begin
         check_drop_rule(drops1, STICKY_OVFL1, end_drop1, end_ends1);
         check_drop_rule(drops2, STICKY_OVFL2, end_drop2, end_ends2);
@@ -902,8 +1037,8 @@ module als_top_tb;
         te_compared,
         te_delay
     );
-    $display("SUMMARY %s %s %s steps=%0d slips=%0d/%0d apb=%0d/%0d kd=%0d/%0d%s%s errors=%0d (%s)",
-             verdict, test_name, counts, steps, slips1, slips2, apb_writes, apb_reads, kd_beats1,
+    $display("SUMMARY %s %s %s pass1_steps=%0d steps=%0d slips=%0d/%0d apb=%0d/%0d kd=%0d/%0d%s%s errors=%0d (%s)",
+             verdict, test_name, counts, pass1.compared, steps, slips1, slips2, apb_writes, apb_reads, kd_beats1,
              kd_beats2, ber, extra, error_count, note);
     if (error_count != 0) $fatal(1, "%s failed with %0d errors", test_name, error_count);
     $finish;
@@ -922,6 +1057,7 @@ module als_top_tb;
     written2 = new(chan, 2);
     stream1 = new(1);
     stream2 = new(2);
+    pass1 = new(chan);
     check_written = 1;
   endtask
 
@@ -1007,6 +1143,22 @@ module als_top_tb;
         ctrl_mode = CTRL_LMS_EN | CTRL_LMS_KD;
         noisy_channel = 1;
         note = "known-data lms over two full sectors, track-2 known data stalled mid-sector, default noise";
+      end
+      "ber_short", "ber_26", "ber_28", "ber_30": begin
+        ber_snr = test_name == "ber_26" ? 26.0 : test_name == "ber_28" ? 28.0 : 30.0;
+        als_twin_media_channel(chan, ber_snr);
+        plan_full_sectors(test_name == "ber_short" ? 2 : 6);
+        ber_test = 1;
+        noisy_channel = 1;
+        note = $sformatf("%0d full sectors of the media-noise channel at %.0f dB",
+                         test_name == "ber_short" ? 2 : 6, ber_snr);
+      end
+      "all_transition": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        data_pattern = CHAN_ALL_TRANSITION;
+        plan_full_sectors(2);
+        note = "two full sectors of 1010 data back to back at +2e-4, zero noise";
       end
       "swap_skew": begin
         als_chan_set(chan, "noiseless", 1.0);
@@ -1150,6 +1302,7 @@ module als_top_tb;
     else if (index < FIR_COEFFICIENTS + 2 + 368) offset = 'h400 + 4 * (index - FIR_COEFFICIENTS - 2);
     else if (index < FIR_COEFFICIENTS + 2 + 368 + 34)
       offset = 'hA00 + 4 * (index - FIR_COEFFICIENTS - 2 - 368);
+    else if (index == FIR_COEFFICIENTS + 2 + 368 + 34) offset = 'hB00;
     else return 0;
     return 1;
   endfunction
@@ -1399,7 +1552,10 @@ module als_top_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("budget=%d", budget)) budget = 100000;
     if (!$value$plusargs("bank=%s", bank_file)) bank_file = "dv/tests/cases/bank_default.txt";
-    if (!$value$plusargs("latency=%d", LATENCY)) LATENCY = LATENCY_ONE_PASS;
+    if (!$value$plusargs("nnbank=%s", nn_bank_file)) nn_bank_file = "dv/tests/cases/nnp_bank.txt";
+    if (nn_bank_file == "zero") nn_bank_file = "";
+    if (!$value$plusargs("nnfloat=%s", nn_float_file)) nn_float_file = "dv/tests/cases/nnp_float.txt";
+    latency_set = $value$plusargs("latency=%d", LATENCY);
     setup_common();
     configure_test();
 
@@ -1431,6 +1587,7 @@ module als_top_tb;
       load_bank0_skewed();
     end
     if (ctrl_mode != 0) apb_post(1, REG_CTRL, ctrl_mode);
+    if (ber_test) apb_post(1, REG_FRAME, MEDIA_FRAME);
     if (test_name == "regs") begin
       apb_post(1, REG_SYNC1, BAD_MARK);
       apb_post(1, REG_SYNC2, BAD_MARK);

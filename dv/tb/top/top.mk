@@ -9,7 +9,7 @@ TOP_BIN := $(TOP_BUILD)/obj/Vals_top_tb
 TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -O2 -j 0 \
 	--top-module als_top_tb -Idv/model -CFLAGS -O2 -LDFLAGS -lm
 
-.PHONY: test-top test-top-one
+.PHONY: test-top test-top-one ber
 
 $(TOP_BUILD)/model/%.o: dv/model/%.c $(wildcard dv/model/*.h)
 	@mkdir -p $(@D)
@@ -40,7 +40,8 @@ define TOP_RUN
 	echo "$$result $$name seed=$$seed budget=$$budget time=$$(( $$(date +%s) - start ))s log=$(TOP_BUILD)/$$name.log"
 endef
 
-test-top: $(TOP_BIN)
+# every test of a list, failures listed in the known failures pass as known
+define TOP_LIST
 	@total=0; failed=0; known=0; \
 	while read -r name seed budget rest; do \
 	  case "$$name" in ''|\#*) continue ;; esac; \
@@ -50,12 +51,25 @@ test-top: $(TOP_BIN)
 	    if grep -qx "top $$name" <(sed -e 's/[[:space:]]*#.*$$//' dv/tests/known_failures.txt); then \
 	      echo "KNOWN FAIL top $$name"; known=$$((known + 1)); else failed=$$((failed + 1)); fi; \
 	  fi; \
-	done < $(TOP_TESTS); \
-	echo "test-top: $$((total - failed - known)) of $$total passed, $$known known failures"; \
+	done < $(1); \
+	echo "$@: $$((total - failed - known)) of $$total passed, $$known known failures"; \
 	[ $$total -gt 0 ] && [ $$failed -eq 0 ]
+endef
+
+test-top: $(TOP_BIN)
+	$(call TOP_LIST,$(TOP_TESTS))
+
+# fixed-point and noise-cancellation targets on the rtl, about 15 minutes
+ber: $(TOP_BIN)
+	@start=$$(date +%s); $(MAKE) --no-print-directory ber-list; status=$$?; \
+	echo "ber: run time $$(( $$(date +%s) - start )) s"; exit $$status
+
+.PHONY: ber-list
+ber-list: $(TOP_BIN)
+	$(call TOP_LIST,dv/tests/ber_tests.txt)
 
 test-top-one: $(TOP_BIN)
-	@line=$$(awk -v t="$(TEST)" '$$1 == t' $(TOP_TESTS)); \
+	@line=$$(awk -v t="$(TEST)" '$$1 == t' $(TOP_TESTS) dv/tests/ber_tests.txt); \
 	if [ -z "$$line" ]; then echo "test $(TEST) is not in $(TOP_TESTS)"; exit 1; fi; \
 	set -- $$line; name=$$1; seed=$$2; budget=$$3; \
 	$(TOP_RUN); \
