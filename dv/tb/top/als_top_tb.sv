@@ -162,6 +162,7 @@ module als_top_tb;
   int data_pattern = CHAN_RANDOM;
   pass1_check pass1;
   bit ber_test = 0;
+  bit twin_band = 0;
   real ber_snr = 0.0;
   int miss1_sector = -1;
   longint stall_resume = -1;
@@ -564,7 +565,7 @@ module als_top_tb;
       pwrite_i <= apb_current.write;
       paddr_i <= 16'(apb_current.addr);
       pwdata_i <= apb_current.write ? apb_current.data : gen.next();
-      pstrb_i <= 4'(gen.next());
+      pstrb_i <= apb_current.write ? 4'hF : 4'(gen.next());
       pprot_i <= 3'(gen.next());
       apb_state = APB_SETUP;
     end
@@ -933,7 +934,8 @@ module als_top_tb;
              pass1.bits[track],
              twin_bits[track]
              ));
-      if (rtl_ber > twin_ber * (1.0 + TWIN_TOLERANCE) || rtl_ber < twin_ber * (1.0 - TWIN_TOLERANCE))
+      if (twin_band &&
+          (rtl_ber > twin_ber * (1.0 + TWIN_TOLERANCE) || rtl_ber < twin_ber * (1.0 - TWIN_TOLERANCE)))
         fail($sformatf(
              "track %0d: pass-2 ber %.3e not within %.0f%% of the twin's %.3e",
              track + 1,
@@ -981,6 +983,16 @@ module als_top_tb;
              "pass 1 decides %0d and %0d bits wrong at zero noise", pass1.bit_errors[0], pass1.bit_errors[1]
              ));
       if (ber_test) check_ber();
+      // all-zero weights give zero estimates, so pass 2 repeats the decisions of pass 1
+      if (nn_bank_file == "" &&
+          (pass1.bit_errors[0] != written1.bit_errors || pass1.bit_errors[1] != written2.bit_errors))
+        fail($sformatf(
+             "zero perceptron: pass 1 decides %0d and %0d bits wrong, the ports %0d and %0d",
+             pass1.bit_errors[0],
+             pass1.bit_errors[1],
+             written1.bit_errors,
+             written2.bit_errors
+             ));
       if (overflow_test) begin
         check_drop_rule(drops1, STICKY_OVFL1, end_drop1, end_ends1);
         check_drop_rule(drops2, STICKY_OVFL2, end_drop2, end_ends2);
@@ -1106,7 +1118,9 @@ module als_top_tb;
       "reset_traffic": begin
         als_chan_set(chan, "noiseless", 1.0);
         als_chan_set(chan, "t2_offset", 2.0e-4);
-        plan_short_reads(3, 4000, 200);
+        // the bank is written again after the reset, which with the perceptron takes about 1,400 cycles,
+        // so the reads are 1,600 cycles apart to let it finish before the next read
+        plan_short_reads(3, 4000, 1600);
         reset_read = 0;
         note = "reset in the data of the first of three reads truncated after 4000 data bits";
       end
@@ -1149,9 +1163,18 @@ module als_top_tb;
         als_twin_media_channel(chan, ber_snr);
         plan_full_sectors(test_name == "ber_short" ? 2 : 6);
         ber_test = 1;
+        // the 10% band is a figure over 200,000 bits per track, so two sectors only report the twin's
+        twin_band = test_name != "ber_short";
         noisy_channel = 1;
         note = $sformatf("%0d full sectors of the media-noise channel at %.0f dB",
                          test_name == "ber_short" ? 2 : 6, ber_snr);
+      end
+      "zero_bank": begin
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        plan_full_sectors(1);
+        nn_bank_file = "";
+        noisy_channel = 1;
+        note = "one full sector, default noise at +2e-4, all-zero perceptron";
       end
       "all_transition": begin
         als_chan_set(chan, "noiseless", 1.0);

@@ -59,7 +59,7 @@ endef
 test-top: $(TOP_BIN)
 	$(call TOP_LIST,$(TOP_TESTS))
 
-# fixed-point and noise-cancellation targets on the rtl, about 15 minutes
+# fixed-point and noise-cancellation targets on the rtl, about two minutes once the testbench is built
 ber: $(TOP_BIN)
 	@start=$$(date +%s); $(MAKE) --no-print-directory ber-list; status=$$?; \
 	echo "ber: run time $$(( $$(date +%s) - start )) s"; exit $$status

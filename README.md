@@ -97,3 +97,13 @@ coefficients and 2-D target) comes from `dv/scripts/fit_targets.py` on channel s
   steps needs.
 - The accumulator of the timing loop is exact only while the loop word stays below 1/4 bit per bit, which
   the default gains keep for the errors of a locked loop.
+- `test-top` `all_transition`: the default target has equal taps (g0 = g1, f0 = f1), so two sectors of 1010
+  data give zero expected values inside the data field and about half of the bits are decided wrong at zero
+  noise. The model and the RTL agree bit for bit. A target with unequal taps is needed for this corner case.
+- `test-top` `backpressure` and `reads`: at the pass-1 boundary the RTL marks track-2 known bits valid
+  (record bits 17 and 18) on steps after the point where the model's known-data FIFO runs dry. The outputs
+  are unaffected. The specification does not give the cycle in which a known bit is needed relative to the
+  known-data port, so it does not yet decide which side is right.
+- `make ber` `ber_30`: the track-2 pass-2 BER of the RTL is 14% above the double-precision twin's on its
+  221,184 bits (533 against 467 errors), outside the 10% of the fixed-point target. Track 1 and the other
+  SNRs are within it.
