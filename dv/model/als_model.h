@@ -24,7 +24,9 @@ void als_mdl_kd_beat(void *m, int track, int data, int first);
 void als_mdl_flush(void *m);
 int als_mdl_te_pop(void *m, int *te);
 int als_mdl_beat_pop(void *m, int track, int *tdata, int *tkeep, int *tlast, int *due);
+/* steps leaving pass 2 with their cleaned samples, and steps leaving pass 1 */
 int als_mdl_step_pop(void *m, int *rec_lo, int *rec_hi, int *llr1, int *llr2);
+int als_mdl_step1_pop(void *m, int *rec_lo, int *rec_hi, int *llr1, int *llr2);
 int als_mdl_tau_pop(void *m, int *tau);
 
 /* additions to the block model */
