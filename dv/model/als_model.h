@@ -35,6 +35,9 @@ int als_mdl_beat_pop_at(void *m, int track, int *tdata, int *tkeep, int *tlast, 
 /* read bits the model predicts exactly; apb_read sets slverr to -1 where the outcome is not predicted */
 unsigned als_mdl_apb_mask(void *m, int addr);
 int als_mdl_apb_write_err(void *m, int addr);
+/* writes with their strobes; any strobe low refuses the write, and the error is returned */
+int als_mdl_apb_write_strb(void *m, int addr, unsigned data, int strobe);
+int als_mdl_apb_write_strb_err(void *m, int addr, int strobe);
 int als_mdl_cycle_count(void *m);
 int als_mdl_spread_max(void *m);
 int als_mdl_sticky(void *m);
@@ -70,6 +73,8 @@ void als_mdl_itr_config(void *h, int acq_kp, int acq_ki, int trk_kp, int trk_ki,
 void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, int ted_trk, int ted_trk_vld,
                        int *kind, int *bin, int *n, int *r1, int *r2, int *lock);
 int als_mdl_itr_tau(void *h);
+/* loop word of the latest cycle, in 2^-24 bit per bit */
+int als_mdl_itr_word(void *h);
 int als_mdl_itr_ted_acq(void *h);
 
 /* arithmetic kernels */

@@ -506,3 +506,36 @@ void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t
     if (*err == 1)
         *value = 0;
 }
+
+/* a write with any strobe low is refused and has no effect, but a refused write to the other bank
+   still holds a pending swap for its cycle */
+static int write_strobe_refused(als_model_t *m, int addr, int strobe)
+{
+    int word = addr & 0xFFFC;
+
+    if ((strobe & 15) == 15)
+        return 0;
+    if (word >= 0x1000 && word < 0x3000 && (word >> 12) - 1 != m->csr.active)
+        m->csr.free_write_cycle = m->cycle;
+    return 1;
+}
+
+int als_mdl_apb_write_strb(void *h, int addr, unsigned data, int strobe)
+{
+    als_model_t *m = (als_model_t *)h;
+    uint32_t value;
+    uint32_t mask;
+    int err;
+
+    if (write_strobe_refused(m, addr, strobe))
+        return 1;
+    als_csr_access(m, addr, 1, data, &value, &mask, &err);
+    return err;
+}
+
+int als_mdl_apb_write_strb_err(void *h, int addr, int strobe)
+{
+    if ((strobe & 15) != 15)
+        return 1;
+    return als_mdl_apb_write_err(h, addr);
+}

@@ -28,6 +28,9 @@ import "DPI-C" function int als_mdl_beat_pop_at(input chandle m, input int track
                                                 output int depart);
 import "DPI-C" function int unsigned als_mdl_apb_mask(input chandle m, input int addr);
 import "DPI-C" function int als_mdl_apb_write_err(input chandle m, input int addr);
+import "DPI-C" function int als_mdl_apb_write_strb(input chandle m, input int addr, input int unsigned data,
+                                                   input int strobe);
+import "DPI-C" function int als_mdl_apb_write_strb_err(input chandle m, input int addr, input int strobe);
 import "DPI-C" function int als_mdl_cycle_count(input chandle m);
 import "DPI-C" function int als_mdl_spread_max(input chandle m);
 import "DPI-C" function int als_mdl_sticky(input chandle m);
@@ -69,6 +72,7 @@ import "DPI-C" function void als_mdl_itr_cycle(input chandle h, input int rd, in
                                                output int n, output int r1[3], output int r2[3],
                                                output int lock);
 import "DPI-C" function int als_mdl_itr_tau(input chandle h);
+import "DPI-C" function int als_mdl_itr_word(input chandle h);
 import "DPI-C" function int als_mdl_itr_ted_acq(input chandle h);
 
 // arithmetic kernels

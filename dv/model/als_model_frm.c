@@ -190,12 +190,14 @@ void als_frm_reset(als_model_t *m)
         track_start(&m->track[t]);
         m->track[t].state = ALS_FS_IDLE;
     }
+    memset(&m->pair, 0, sizeof(m->pair));
 }
 
-static void step_set(als_step_t *s, int type, int bin, const als_front_t *f, int64_t c, int y1, int y2)
+static void step_set(als_step_t *s, int type, int bin, int bank, int64_t c, int y1, int y2)
 {
-    uint64_t rec = (uint64_t)type | ((uint64_t)bin << 2) | ((uint64_t)f->bank << SR_BANK) |
+    uint64_t rec = (uint64_t)type | ((uint64_t)bin << 2) | ((uint64_t)bank << SR_BANK) |
                    ((uint64_t)(c & 4095) << SR_STAMP) | ((uint64_t)(y1 & 255) << 31) | ((uint64_t)(y2 & 255) << 39);
+    memset(s, 0, sizeof(*s));
     s->lo = (uint32_t)rec;
     s->hi = (uint32_t)(rec >> 32);
     s->cycle = c;
@@ -226,15 +228,110 @@ static void det_push(als_model_t *m, als_step_t *s)
     als_det_push(&m->det, s);
 }
 
+/* track-2 sample queue */
+static void pair_push(als_pairing_t *p, const als_pair_sample_t *q)
+{
+    p->queue[(p->head + p->count) % ALS_PAIR_QUEUE] = *q;
+    p->count++;
+}
+
+static void pair_pop(als_pairing_t *p, als_pair_sample_t *q)
+{
+    *q = p->queue[p->head];
+    p->head = (p->head + 1) % ALS_PAIR_QUEUE;
+    p->count--;
+}
+
+static int pair_normal(const als_pairing_t *p, int64_t k)
+{
+    return k < 0 || p->kind[k & 63] == 0;
+}
+
+/* lms on the normal step of track-1 bit n - 4 in every fourth cycle, only where that step's track-2
+   sample is the last one of the cycle */
+static void pair_lms(als_model_t *m, const als_front_t *f, int64_t c, const als_pair_step_t *d,
+                     const als_pair_sample_t *q)
+{
+    const als_pairing_t *p = &m->pair;
+    const als_track_t *t1 = &m->track[0];
+    const als_track_t *t2 = &m->track[1];
+    int64_t n = 2 * (c - f->c0);
+    int abits[3];
+    int bbits[3];
+    int i;
+
+    if (d->c != c || d->k != n + 1 - ALS_PAIR_DELAY || ((c - f->c0) & 3) != 0 || c - f->c0 < 16 ||
+        !(m->csr.ctrl & 1) || !(d->flags1 & FLAG_DATA) || !(q->flags & FLAG_DATA))
+        return;
+    for (i = 1; i <= ALS_PAIR_DELAY; i++)
+        if (!pair_normal(p, d->k + i))
+            return;
+    for (i = 0; i < 3; i++) {
+        if (m->csr.ctrl & 2) {
+            abits[i] = t1->hist_kb[i];
+            bbits[i] = t2->hist_kb[i];
+            if (!t1->hist_kv[i] || !t2->hist_kv[i])
+                return;
+        } else {
+            abits[i] = t1->hist_bit[i];
+            bbits[i] = t2->hist_bit[i];
+        }
+    }
+    als_eq_lms(m, f, c, f->n - 1, d->bin, abits, bbits);
+}
+
+/* waiting steps in order of their bits, as long as their track-2 samples are in */
+static int pair_emit(als_model_t *m, const als_front_t *f, int64_t c, als_step_t *steps, int ns, int *last_step,
+                     int *last_data)
+{
+    als_pairing_t *p = &m->pair;
+    als_pair_sample_t q;
+
+    while (p->waiting_count) {
+        als_pair_step_t d = p->waiting[0];
+        int need = d.kind == 2 ? 0 : (d.kind == 1 ? 2 : 1);
+
+        if (p->count < need)
+            break;
+        if (d.kind == 1) {
+            pair_pop(p, &q);
+            step_set(&steps[ns], ALS_ST_SLIP2, 0, d.bank, d.c, 0, q.y2);
+            step_flags(&steps[ns], 1, q.flags, q.kb, q.kv);
+            last_step[1] = ns;
+            last_data[1] = q.flags & FLAG_DATA;
+            ns++;
+        }
+        if (d.kind == 2) {
+            step_set(&steps[ns], ALS_ST_SLIP1, 0, d.bank, d.c, d.y1, 0);
+            step_flags(&steps[ns], 0, d.flags1, d.kb1, d.kv1);
+        } else {
+            pair_pop(p, &q);
+            step_set(&steps[ns], ALS_ST_NORMAL, d.bin, d.bank, d.c, d.y1, q.y2);
+            step_flags(&steps[ns], 0, d.flags1, d.kb1, d.kv1);
+            step_flags(&steps[ns], 1, q.flags, q.kb, q.kv);
+            last_step[1] = ns;
+            last_data[1] = q.flags & FLAG_DATA;
+            pair_lms(m, f, c, &d, &q);
+        }
+        last_step[0] = ns;
+        last_data[0] = d.flags1 & FLAG_DATA;
+        ns++;
+        p->waiting[0] = p->waiting[1];
+        p->waiting_count--;
+    }
+    return ns;
+}
+
 /* back stage of intake cycle c: framing, known bits, steps, lms */
 void als_frm_back(als_model_t *m, int64_t c)
 {
     const als_front_t *f = &m->front[c & 63];
-    als_step_t steps[4];
+    als_pairing_t *p = &m->pair;
+    als_step_t steps[8];
     int last_step[2] = {-1, -1};
     int last_data[2] = {0, 0};
     int ns = 0;
-    int si = 0;
+    int64_t n;
     int lane;
     int t;
     int i;
@@ -251,89 +348,72 @@ void als_frm_back(als_model_t *m, int64_t c)
         track_start(&m->track[1]);
         m->back_y1_prev = 0;
         m->read_steps = 0;
+        p->head = 0;
+        p->count = 0;
+        p->waiting_count = 0;
     }
     m->det.bm_shift = (int)((m->csr.det >> 8) & 15);
+    n = 2 * (c - f->c0);
 
+    /* loop decisions of bits n and n + 1 */
     for (lane = 0; lane < 2; lane++) {
-        int kind = f->kind[lane];
-        int flags1 = 0;
-        int flags2 = 0;
-        int kb;
-        int kv;
-        int a;
-        int b;
-
-        /* track-2 slip step first */
-        if (kind == 1) {
-            b = f->dec2[si] > 0;
-            flags2 = framing(m, 1, b, c);
-            known_bit(m, 1, flags2, c, &kb, &kv);
-            history_push(&m->track[1], b, kb, kv);
-            memset(&steps[ns], 0, sizeof(als_step_t));
-            step_set(&steps[ns], ALS_ST_SLIP2, 0, f, c, 0, f->y2[si]);
-            step_flags(&steps[ns], 1, flags2, kb, kv);
-            last_step[1] = ns;
-            last_data[1] = flags2 & FLAG_DATA;
-            ns++;
-            si++;
-        }
-
-        a = f->dec1[lane] > 0;
-        flags1 = framing(m, 0, a, c);
-        known_bit(m, 0, flags1, c, &kb, &kv);
-        history_push(&m->track[0], a, kb, kv);
-        memset(&steps[ns], 0, sizeof(als_step_t));
-        if (kind == 2) {
-            step_set(&steps[ns], ALS_ST_SLIP1, 0, f, c, m->back_y1_prev, 0);
-            step_flags(&steps[ns], 0, flags1, kb, kv);
-        } else {
-            int kb2;
-            int kv2;
-            b = f->dec2[si] > 0;
-            flags2 = framing(m, 1, b, c);
-            known_bit(m, 1, flags2, c, &kb2, &kv2);
-            history_push(&m->track[1], b, kb2, kv2);
-            step_set(&steps[ns], ALS_ST_NORMAL, f->bin[lane], f, c, m->back_y1_prev, f->y2[si]);
-            step_flags(&steps[ns], 0, flags1, kb, kv);
-            step_flags(&steps[ns], 1, flags2, kb2, kv2);
-            last_step[1] = ns;
-            last_data[1] = flags2 & FLAG_DATA;
-
-            /* lms on the lane-1 step of every fourth cycle */
-            if (lane == 1 && ((c - f->c0) & 3) == 0 && (m->csr.ctrl & 1) && (flags1 & FLAG_DATA) &&
-                (flags2 & FLAG_DATA)) {
-                const als_track_t *t1 = &m->track[0];
-                const als_track_t *t2 = &m->track[1];
-                int abits[3];
-                int bbits[3];
-                int ok = 1;
-                for (i = 0; i < 3; i++) {
-                    if (m->csr.ctrl & 2) {
-                        abits[i] = t1->hist_kb[i];
-                        bbits[i] = t2->hist_kb[i];
-                        if (!t1->hist_kv[i] || !t2->hist_kv[i])
-                            ok = 0;
-                    } else {
-                        abits[i] = t1->hist_bit[i];
-                        bbits[i] = t2->hist_bit[i];
-                    }
-                }
-                if (ok)
-                    als_eq_lms(m, f, c, si, f->bin[lane], abits, bbits);
-            }
-            si++;
-        }
-        last_step[0] = ns;
-        last_data[0] = flags1 & FLAG_DATA;
-        ns++;
-        m->back_y1_prev = f->y1[lane];
+        p->kind[(n + lane) & 63] = f->kind[lane];
+        p->bin[(n + lane) & 63] = f->bin[lane];
     }
 
-    if (m->read_steps == 0)
+    /* track-2 samples of the cycle, framed in emission order */
+    for (i = 0; i < f->n; i++) {
+        als_pair_sample_t q;
+        int b = f->dec2[i] > 0;
+        q.y2 = f->y2[i];
+        q.flags = framing(m, 1, b, c);
+        known_bit(m, 1, q.flags, c, &q.kb, &q.kv);
+        history_push(&m->track[1], b, q.kb, q.kv);
+        pair_push(p, &q);
+    }
+
+    /* steps of bits n - 5 and n - 4, decided by the cycle's own track-1 samples; bits before the read
+       are normal with the bin of the starting phase */
+    for (lane = 0; lane < 2; lane++) {
+        als_pair_step_t d;
+        int a = f->dec1[lane] > 0;
+        d.c = c;
+        d.k = n - ALS_PAIR_DELAY + lane;
+        d.bank = f->bank;
+        d.kind = d.k < 0 ? 0 : p->kind[d.k & 63];
+        d.bin = d.k < 0 ? 8 : p->bin[d.k & 63];
+        d.y1 = m->back_y1_prev;
+        d.flags1 = framing(m, 0, a, c);
+        known_bit(m, 0, d.flags1, c, &d.kb1, &d.kv1);
+        history_push(&m->track[0], a, d.kb1, d.kv1);
+        m->back_y1_prev = f->y1[lane];
+        p->waiting[p->waiting_count++] = d;
+        ns = pair_emit(m, f, c, steps, ns, last_step, last_data);
+    }
+
+    if (m->read_steps == 0 && ns > 0)
         steps[0].lo |= 1u << SR_SOR;
 
-    /* end of read: truncation, closing step, padding */
+    /* end of read: the missing or spare track-2 sample, truncation, closing step, padding */
     if (f->last) {
+        if (p->waiting_count) {
+            als_pair_step_t d = p->waiting[0];
+            step_set(&steps[ns], ALS_ST_SLIP1, 0, d.bank, d.c, d.y1, 0);
+            step_flags(&steps[ns], 0, d.flags1, d.kb1, d.kv1);
+            last_step[0] = ns;
+            last_data[0] = d.flags1 & FLAG_DATA;
+            ns++;
+            p->waiting_count = 0;
+        }
+        if (p->count) {
+            als_pair_sample_t q;
+            pair_pop(p, &q);
+            step_set(&steps[ns], ALS_ST_SLIP2, 0, f->bank, c, 0, q.y2);
+            step_flags(&steps[ns], 1, q.flags, q.kb, q.kv);
+            last_step[1] = ns;
+            last_data[1] = q.flags & FLAG_DATA;
+            ns++;
+        }
         for (t = 0; t < 2; t++) {
             als_track_t *tr = &m->track[t];
             if (tr->state == ALS_FS_DATA) {
@@ -347,15 +427,15 @@ void als_frm_back(als_model_t *m, int64_t c)
 
         /* a step carries the y1 sample before its track-1 bit, so the last sample needs one more
            track-1 slip step. The bit that step adds is never delivered. */
-        memset(&steps[ns], 0, sizeof(als_step_t));
-        step_set(&steps[ns], ALS_ST_SLIP1, 0, f, c, m->back_y1_prev, 0);
+        step_set(&steps[ns], ALS_ST_SLIP1, 0, f->bank, c, m->back_y1_prev, 0);
         steps[ns].lo |= 1u << SR_EOR;
         ns++;
     }
     for (i = 0; i < ns; i++)
         det_push(m, &steps[i]);
     m->read_steps += ns;
-    m->last_real = steps[ns - 1];
+    if (ns > 0)
+        m->last_real = steps[ns - 1];
 
     if (f->last) {
         long windows = (m->read_steps + ALS_WIN - 1) / ALS_WIN;

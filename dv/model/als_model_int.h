@@ -162,6 +162,7 @@ typedef struct {
 typedef struct {
     int64_t tau;
     int64_t integ;
+    int64_t word;
     int64_t c0;
     int in_read;
     int lock;
@@ -324,6 +325,40 @@ typedef struct {
     int hist_kv[3];
 } als_track_t;
 
+/* step pairing: loop decisions per track-1 bit, track-2 samples in emission order, and the one step
+   that can wait a cycle for its sample */
+#define ALS_PAIR_DELAY 5
+#define ALS_PAIR_QUEUE 16
+
+typedef struct {
+    int y2;
+    int flags;
+    int kb;
+    int kv;
+} als_pair_sample_t;
+
+typedef struct {
+    int64_t c;
+    int64_t k;
+    int bank;
+    int kind;
+    int bin;
+    int y1;
+    int flags1;
+    int kb1;
+    int kv1;
+} als_pair_step_t;
+
+typedef struct {
+    int kind[64];
+    int bin[64];
+    als_pair_sample_t queue[ALS_PAIR_QUEUE];
+    int head;
+    int count;
+    als_pair_step_t waiting[2];
+    int waiting_count;
+} als_pairing_t;
+
 typedef struct {
     int pending;
     int llr0;
@@ -368,6 +403,7 @@ typedef struct {
     int64_t back_next;
     als_track_t track[2];
     int back_y1_prev;
+    als_pairing_t pair;
     long read_steps;
     als_step_t last_real;
     als_det_t det;

@@ -7,6 +7,7 @@
 #define TAU_ONE ((int64_t)1 << 24)
 #define TAU_SLIP2 (TAU_ONE + (TAU_ONE >> 3))
 #define TAU_SLIP1 (-(TAU_ONE >> 3))
+#define W_MAX ((TAU_ONE >> 2) - 1)
 
 int als_farrow(int xm1, int x0, int xp1, int xp2, int mu)
 {
@@ -61,6 +62,8 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     /* gains */
     p = ea * ((int64_t)1 << cfg->acq_kp) + et * ((int64_t)1 << cfg->trk_kp);
     w = l->integ + p;
+    w = w > W_MAX ? W_MAX : (w < -W_MAX ? -W_MAX : w);
+    l->word = w;
     l->integ = als_sat(l->integ + ea * ((int64_t)1 << cfg->acq_ki) + et * ((int64_t)1 << cfg->trk_ki), 20);
 
     /* lock */
@@ -279,5 +282,7 @@ void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, 
 }
 
 int als_mdl_itr_tau(void *h) { return (int)((itr_unit_t *)h)->it.loop.tau; }
+
+int als_mdl_itr_word(void *h) { return (int)((itr_unit_t *)h)->it.loop.word; }
 
 int als_mdl_itr_ted_acq(void *h) { return ((itr_unit_t *)h)->ted_acq; }

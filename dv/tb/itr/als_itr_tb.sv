@@ -7,6 +7,9 @@ module als_itr_tb;
   localparam int TED_LAT = 14;
   localparam int ERROR_PRINT_LIMIT = 30;
   localparam real PI = 3.14159265358979;
+  localparam int W_MAX = (1 << 22) - 1;
+  localparam int TAU_LOW = -(3 << 21);
+  localparam int TAU_HIGH = 11 << 21;
 
   // sample and error sources
   typedef enum int {
@@ -48,6 +51,8 @@ module als_itr_tb;
     int          want_slip2;
     int          want_slip1;
     int          want_lock;
+    real         phase_step;
+    int          want_clamp;
   } case_t;
 
   logic        clk;
@@ -145,6 +150,12 @@ module als_itr_tb;
   int unsigned total_slip1;
   int unsigned total_reads;
 
+  // loop word and phase of the model, per case
+  int word_clamped;
+  int word_peak;
+  int tau_low;
+  int tau_high;
+
   function automatic void fail(string message);
     total_errors++;
     if (total_errors <= ERROR_PRINT_LIMIT) $display("ERROR %s", message);
@@ -172,6 +183,7 @@ module als_itr_tb;
     int lock;
     real phase1;
     real phase2;
+    real step_phase;
     real true_phase;
     int bank;
     int pulse_sign;
@@ -212,7 +224,10 @@ module als_itr_tb;
     // reader streams, zero outside reads as the intake delivers them
     phase1 = rng_unit() * 4.0;
     phase2 = rng_unit() * 4.0;
+    step_phase = 0.0;
     for (c = 0; c < n; c++) begin
+      // track 2 moves by phase_step bits at every read start
+      if (s_sor[c] != 0) step_phase = step_phase + tc.phase_step;
       for (int lane = 0; lane < 2; lane++) begin
         int  v1;
         int  v2;
@@ -228,7 +243,9 @@ module als_itr_tb;
             v2 = clamp_adc(
                 $rtoi(
                     $floor(
-                        tc.amplitude * $sin(2.0 * PI * (k * (1.0 + tc.offset) + phase2) / 4.0) + 0.5
+                        tc.amplitude * $sin(
+                            2.0 * PI * (k * (1.0 + tc.offset) + phase2 + step_phase) / 4.0
+                        ) + 0.5
                     )
                 ) + rng_range(
                     -2, 2)
@@ -254,6 +271,10 @@ module als_itr_tb;
                        tc.lock_thr);
     true_phase = 0.5;
     pulse_sign = -1;
+    word_clamped = 0;
+    word_peak = 0;
+    tau_low = 0;
+    tau_high = 0;
     for (c = 0; c <= n; c++) begin
       int rd = c < n ? s_rd[c] : 0;
       int x1_0 = c < n ? s_x1[c][0] : 0;
@@ -289,6 +310,19 @@ module als_itr_tb;
       als_mdl_itr_cycle(model, rd, wrap_sample(x1_0), wrap_sample(x1_1), wrap_sample(x2_0),
                         wrap_sample(x2_1), err & 2047, vld, kind, bin, count, r1, r2, lock);
       if (c < n) e_lock[c] = lock;
+      if (rd != 0) begin
+        int word = als_mdl_itr_word(model);
+        int tau = als_mdl_itr_tau(model);
+        if (word > W_MAX || word < -W_MAX)
+          fail($sformatf("%s c=%0d model loop word %0d outside its range", tc.name, c, word));
+        if (word == W_MAX || word == -W_MAX) word_clamped++;
+        if (word > word_peak) word_peak = word;
+        if (-word > word_peak) word_peak = -word;
+        if (tau < tau_low) tau_low = tau;
+        if (tau > tau_high) tau_high = tau;
+        if (tau < TAU_LOW || tau >= TAU_HIGH)
+          fail($sformatf("%s c=%0d model phase %0d outside its range", tc.name, c, tau));
+      end
       if (c > 0) begin
         e_kind[c-1] = kind;
         e_bin[c-1]  = bin;
@@ -435,15 +469,18 @@ module als_itr_tb;
     if (tc.want_slip2 != 0 && slip2 == 0) fail($sformatf("%s saw no track-2 slip", tc.name));
     if (tc.want_slip1 != 0 && slip1 == 0) fail($sformatf("%s saw no track-1 slip", tc.name));
     if (tc.want_lock != 0 && locks == 0) fail($sformatf("%s never locked", tc.name));
+    if (tc.want_clamp != 0 && word_clamped == 0)
+      fail($sformatf("%s never drove the loop word to its limit", tc.name));
     total_cycles += n;
     total_samples += samples;
     total_slip2 += slip2;
     total_slip1 += slip1;
     total_reads += reads;
     $display(
-        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d errors=%0d",
+        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d word_peak=%0d word_clamped=%0d tau=%0.3f..%0.3f errors=%0d",
         total_errors == errors_before ? "PASS" : "FAIL", tc.name, n, reads, samples, slip2, slip1,
-        locks, total_errors - errors_before);
+        locks, word_peak, word_clamped, real'(tau_low) / 16777216.0, real'(tau_high) / 16777216.0,
+        total_errors - errors_before);
   endtask
 
   function automatic case_t base_case(string name, int seed);
@@ -473,6 +510,8 @@ module als_itr_tb;
     tc.want_slip2 = 0;
     tc.want_slip1 = 0;
     tc.want_lock = 0;
+    tc.phase_step = 0.0;
+    tc.want_clamp = 0;
     return tc;
   endfunction
 
@@ -603,6 +642,19 @@ module als_itr_tb;
       tc.read_max = 1200;
       tc.want_slip2 = 1;
       tc.want_slip1 = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // largest acquisition gains, track 2 stepped by half a bit at every read start
+      tc = base_case("acq_max_gain", seed + 13);
+      tc.samples = SRC_SINE;
+      tc.offset = 5.0e-4;
+      tc.acq_kp = 15;
+      tc.acq_ki = 15;
+      tc.acq_len = 1023;
+      tc.phase_step = 0.5;
+      tc.read_min = 200;
+      tc.read_max = 600;
+      tc.want_clamp = 1;
       if (selected(tc, only)) run_case(tc);
 
       // reset in the middle of a read, then a fresh unit

@@ -275,6 +275,32 @@ package als_top_pkg;
     endfunction
   endclass
 
+  // slip steps of the model that add a bit, by kind (1 track 2, 2 track 1), with their place in the window
+  class slip_check;
+    longint step_index = 0;
+    longint slips[3] = '{0, 0, 0};
+    longint data_slips[3] = '{0, 0, 0};
+    longint mid_window[3] = '{0, 0, 0};
+    longint on_last[3] = '{0, 0, 0};
+    int window_from = 24;
+    int window_to = 40;
+
+    function void take(int rec_lo);
+      int kind = rec_lo & 3;
+      int flags = 0;
+      if (((rec_lo >> 7) & 1) != 0) step_index = 0;
+      else step_index++;
+      // the closing slip of a read carries the end-of-read flag and adds no delivered bit
+      if ((kind != 1 && kind != 2) || ((rec_lo >> 8) & 1) != 0) return;
+      slips[kind]++;
+      flags = kind == 1 ? rec_lo >> 12 : rec_lo >> 9;
+      if ((flags & 1) == 0) return;
+      data_slips[kind]++;
+      if (int'(step_index % 64) >= window_from && int'(step_index % 64) < window_to) mid_window[kind]++;
+      if ((flags & 4) != 0) on_last[kind]++;
+    endfunction
+  endclass
+
   // written sectors expected on one stream
   typedef struct {
     int first_bit;

@@ -23,6 +23,8 @@ module als_top_tb;
   localparam int REG_STICKY = 'h000C;
   localparam int REG_SYNC1 = 'h0018;
   localparam int REG_SYNC2 = 'h001C;
+  localparam int REG_LOOP = 'h0024;
+  localparam int REG_LOCK = 'h0030;
   localparam int REG_SATCNT1 = 'h0040;
   localparam int REG_MISSCNT1 = 'h0048;
   localparam int REG_MISSCNT2 = 'h004C;
@@ -47,6 +49,16 @@ module als_top_tb;
   localparam int STATUS_POLL_CYCLES = 1;
   localparam longint SWAP_WAIT_CYCLES = 24000;
   localparam longint MIN_SKEW_CYCLES = 4;
+
+  // Slips against strong cross taps. The phases put a slip on the last bit of the first sector for the
+  // seeds of the test list, found by running the model over phases. The cross terms push the tracking
+  // error past the default lock threshold every few hundred cycles, so the threshold is raised to keep the
+  // lock status at the sync marks unambiguous.
+  localparam real SLIP_PHASE_POS = 0.587;
+  localparam real SLIP_PHASE_NEG = 0.4295;
+  localparam string XTALK_BANK = "dv/tests/cases/bank_xtalk.txt";
+  localparam longint SLIPS_MIN = 20;
+  localparam int XTALK_LOCK_THR = 160;
 
   // ports
   logic        clk = 0;
@@ -157,6 +169,9 @@ module als_top_tb;
   bank_check banks1;
   bank_check banks2;
   bit swap_test = 0;
+  slip_check slip_steps;
+  int slip_kind = 0;
+  int lock_threshold = -1;
   int miss1_sector = -1;
   longint stall_resume = -1;
 
@@ -199,6 +214,7 @@ module als_top_tb;
     int addr;
     int unsigned data;
     bit model_check;
+    int strobe;
   } apb_command_t;
   typedef struct {
     int unsigned rdata;
@@ -254,11 +270,12 @@ module als_top_tb;
     return 0;
   endfunction
 
-  function automatic bit write_error(int addr);
+  function automatic bit write_error(int addr, int strobe);
     int model_error = 0;
     int unsigned status = 0;
     int bank_state = 0;
     addr = addr & ~3;
+    if (strobe != 'hF) return 1;
     if (addr >= CAPTURE_BASE) return 1;
     if (addr >= BANK0_BASE && addr < BANK1_BASE + 'h1000) begin
       if (!bank_offset_mapped(addr & 'hFFF)) return 1;
@@ -287,14 +304,20 @@ module als_top_tb;
            expected_waits
            ));
     if (apb_current.write) begin
-      bit expected_error = write_error(apb_current.addr);
+      bit expected_error = write_error(apb_current.addr, apb_current.strobe);
       apb_writes++;
       write_done_cycle = cycle;
       if (pslverr_o !== expected_error)
         fail($sformatf(
-             "apb write %04h pslverr %0b, expected %0b", apb_current.addr, pslverr_o, expected_error
+             "apb write %04h strobes %01h pslverr %0b, expected %0b",
+             apb_current.addr,
+             apb_current.strobe,
+             pslverr_o,
+             expected_error
              ));
-      if (pslverr_o === 1'b0) als_mdl_apb_write(model, apb_current.addr, apb_current.data);
+      // the model also sees refused partial writes, because one to the other bank holds a pending swap
+      if (pslverr_o === 1'b0 || apb_current.strobe != 'hF)
+        void'(als_mdl_apb_write_strb(model, apb_current.addr, apb_current.data, apb_current.strobe));
     end else begin
       int model_error = apb_sampled_error;
       int unsigned expected = apb_sampled;
@@ -421,6 +444,7 @@ module als_top_tb;
       if (known2 != null) known2.take(rec_lo);
       if (banks1 != null) banks1.take(rec_lo);
       if (banks2 != null) banks2.take(rec_lo);
+      if (slip_steps != null) slip_steps.take(rec_lo);
       if ((rec_lo & 3) == 1) slips2++;
       if ((rec_lo & 3) == 2) slips1++;
     end
@@ -532,7 +556,7 @@ module als_top_tb;
       pwrite_i <= apb_current.write;
       paddr_i <= 16'(apb_current.addr);
       pwdata_i <= apb_current.write ? apb_current.data : gen.next();
-      pstrb_i <= 4'(gen.next());
+      pstrb_i <= apb_current.write ? 4'(apb_current.strobe) : 4'h0;
       pprot_i <= 3'(gen.next());
       apb_state = APB_SETUP;
     end
@@ -698,8 +722,9 @@ module als_top_tb;
   endtask
 
   // apb
-  task automatic apb_post(bit write, int addr, int unsigned data, bit model_check = 1);
-    apb_queue.push_back('{write: write, addr: addr, data: data, model_check: model_check});
+  task automatic apb_post(bit write, int addr, int unsigned data, bit model_check = 1,
+                         int strobe = 'hF);
+    apb_queue.push_back('{write: write, addr: addr, data: data, model_check: model_check, strobe: strobe});
     apb_issued++;
   endtask
 
@@ -715,9 +740,9 @@ module als_top_tb;
   endtask
 
   task automatic apb_access(bit write, int addr, int unsigned data, output int unsigned rdata,
-                            output bit error);
+                            output bit error, input int strobe = 'hF);
     int id = apb_issued;
-    apb_post(write, addr, data);
+    apb_post(write, addr, data, 1, strobe);
     while (apb_completed <= id) @(negedge clk);
     rdata = apb_results[id].rdata;
     error = apb_results[id].error;
@@ -852,6 +877,7 @@ module als_top_tb;
       end
       if (test_name == "zero_noise_offset" && slips1 + slips2 == 0) fail("no slip step in the run");
       if (swap_test) check_swap_banks();
+      if (slip_steps != null) check_slip_steps();
       if (reset_read >= 0 && resets != 1)
         fail($sformatf("%0d resets under traffic, expected 1", resets));
       if (te_compared == 0) fail("no te word was compared");
@@ -1017,6 +1043,29 @@ module als_top_tb;
         swap_test = 1;
         note = "three full sectors at -5e-4, swaps in the first data field and in the skew after the second";
       end
+      "slip_pairing_pos", "slip_pairing_neg": begin
+        bit positive = test_name == "slip_pairing_pos";
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "xtalk", 0.25);
+        als_chan_set(chan, "t2_offset", positive ? 5.0e-4 : -5.0e-4);
+        als_chan_set(chan, "t2_phase", positive ? SLIP_PHASE_POS : SLIP_PHASE_NEG);
+        bank_file = XTALK_BANK;
+        plan_full_sectors(2);
+        slip_steps = new();
+        slip_kind = positive ? 1 : 2;
+        lock_threshold = XTALK_LOCK_THR;
+        note = $sformatf(
+            "two full sectors at %s5e-4 with strong cross taps, phase %.3f", positive ? "+" : "-",
+            positive ? SLIP_PHASE_POS : SLIP_PHASE_NEG);
+      end
+      "wrap_parked": begin
+        als_chan_set(chan, "t2_offset", 0.0);
+        als_chan_set(chan, "t2_phase", 0.0);
+        plan_full_sectors(1);
+        slip_steps = new();
+        noisy_channel = 1;
+        note = "one full sector, default noise, zero offset with track 2 on the wrap boundary";
+      end
       "regs": begin
         window_t window;
         als_chan_set(chan, "noiseless", 1.0);
@@ -1043,6 +1092,48 @@ module als_top_tb;
       stream1.written = written1;
       stream2.written = written2;
     end
+  endtask
+
+  task automatic check_slip_steps();
+    int other = 3 - slip_kind;
+    // At zero offset the true relative phase never wraps. The loop starts half a bit away from a phase on
+    // the boundary, so acquisition may settle on either side of it with one slip, and no other is allowed.
+    if (slip_kind == 0) begin
+      if (slip_steps.data_slips[1] + slip_steps.data_slips[2] != 0 ||
+          slip_steps.slips[1] + slip_steps.slips[2] > 1)
+        fail($sformatf(
+             "%0d track-2 and %0d track-1 slips at zero offset, %0d and %0d in data",
+             slip_steps.slips[1],
+             slip_steps.slips[2],
+             slip_steps.data_slips[1],
+             slip_steps.data_slips[2]
+             ));
+      note = $sformatf(
+          "%s, %0d slips in acquisition, %0d in data",
+          note,
+          slip_steps.slips[1] + slip_steps.slips[2] - slip_steps.data_slips[1] - slip_steps.data_slips[2],
+          slip_steps.data_slips[1] + slip_steps.data_slips[2]
+      );
+      return;
+    end
+    if (slip_steps.slips[slip_kind] < SLIPS_MIN)
+      fail($sformatf(
+           "%0d slips of kind %0d, expected at least %0d", slip_steps.slips[slip_kind], slip_kind, SLIPS_MIN));
+    if (slip_steps.slips[other] != 0)
+      fail($sformatf("%0d slips of kind %0d against the offset", slip_steps.slips[other], other));
+    if (slip_steps.mid_window[slip_kind] == 0)
+      fail($sformatf(
+           "no data slip at steps %0d to %0d of a window", slip_steps.window_from, slip_steps.window_to - 1));
+    if (slip_steps.on_last[slip_kind] == 0) fail("no slip on the last bit of a sector");
+    note = $sformatf(
+        "%s, %0d slips of kind %0d, %0d in data, %0d mid-window, %0d on a sector's last bit",
+        note,
+        slip_steps.slips[slip_kind],
+        slip_kind,
+        slip_steps.data_slips[slip_kind],
+        slip_steps.mid_window[slip_kind],
+        slip_steps.on_last[slip_kind]
+    );
   endtask
 
   // the stall ends long before the next sector's first known-data beat is needed
@@ -1172,18 +1263,50 @@ module als_top_tb;
   endtask
 
   task automatic probe(bit write, int addr, int unsigned data, bit expected_error,
-                       int unsigned expected_data = 0);
+                       int unsigned expected_data = 0, int strobe = 'hF);
     int unsigned value = 0;
     bit error = 0;
-    if (write && als_mdl_apb_write_err(model, addr) != int'(expected_error))
-      fail($sformatf("model write error %0d at %04h", als_mdl_apb_write_err(model, addr), addr));
-    apb_access(write, addr, data, value, error);
+    if (write && als_mdl_apb_write_strb_err(model, addr, strobe) != int'(expected_error))
+      fail($sformatf(
+           "model write error %0d at %04h with strobes %01h",
+           als_mdl_apb_write_strb_err(model, addr, strobe),
+           addr,
+           strobe
+           ));
+    apb_access(write, addr, data, value, error, strobe);
     if (error != expected_error)
       fail($sformatf(
-           "apb %s %04h pslverr %0b, expected %0b", write ? "write" : "read", addr, error, expected_error
+           "apb %s %04h strobes %01h pslverr %0b, expected %0b",
+           write ? "write" : "read",
+           addr,
+           strobe,
+           error,
+           expected_error
            ));
     if (!write && value != expected_data)
       fail($sformatf("apb read %04h returns %08h, expected %08h", addr, value, expected_data));
+  endtask
+
+  // a write with a strobe low is refused, and the word it aims at, or one it could alias to, is unchanged
+  int partial_writes = 0;
+
+  task automatic probe_partial(int addr, int unsigned data, int strobe, int check_addr);
+    int unsigned earlier = 0;
+    int unsigned later = 0;
+    bit error = 0;
+    apb_access(0, check_addr, 0, earlier, error);
+    probe(1, addr, data, 1, 0, strobe);
+    apb_access(0, check_addr, 0, later, error);
+    if (later != earlier)
+      fail($sformatf(
+           "%04h reads %08h after a write to %04h with strobes %01h, %08h before",
+           check_addr,
+           later,
+           addr,
+           strobe,
+           earlier
+           ));
+    partial_writes++;
   endtask
 
   task automatic check_access_errors();
@@ -1206,6 +1329,17 @@ module als_top_tb;
     probe(1, BANK0_BASE + 'hA00, 32'h7F, 1);
     probe(1, CAPTURE_BASE, 32'h1, 1);
     probe(1, 'hFFFC, 32'h1, 1);
+
+    // partial writes to registers, a free bank and unmapped words
+    probe_partial(REG_LATENCY, 32'h155, 'b0011, REG_LATENCY);
+    probe_partial(REG_SYNC1, 32'h0, 'b1110, REG_SYNC1);
+    probe_partial(REG_LOOP, 32'h0, 'b0000, REG_LOOP);
+    probe_partial(REG_CTRL, CTRL_SWAP | CTRL_LMS_EN, 'b0001, REG_CTRL);
+    probe_partial(BANK1_BASE + 4 * 3, 32'h155, 'b0011, BANK1_BASE + 4 * 3);
+    probe_partial(BANK1_BASE + 'h104, 32'h0F0F_0F0F, 'b1000, BANK1_BASE + 'h104);
+    probe_partial(BANK1_BASE + 'h400, 32'h7F, 'b1110, BANK1_BASE + 'h400);
+    probe_partial('h0034, 32'hFFFF_FFFF, 'b0111, REG_LOCK);
+    probe_partial(BANK1_BASE + 'h108, 32'h7F7F_7F7F, 'b1011, BANK1_BASE + 'h104);
 
     // read-only registers take a write without an error
     probe(1, REG_ID, 32'h0, 0);
@@ -1234,6 +1368,10 @@ module als_top_tb;
       fail($sformatf("sticky %08h after two missed marks", end_sticky));
     probe(0, REG_MISSCNT1, 0, 0, 1);
     probe(0, REG_MISSCNT2, 0, 0, 1);
+    probe_partial(REG_STICKY, both, 'b0001, REG_STICKY);
+    probe_partial(REG_MISSCNT1, 32'h0, 'b1100, REG_MISSCNT1);
+    probe_partial(BANK0_BASE + 4 * 5, 32'h3FF, 'b0001, BANK0_BASE + 4 * 5);
+    probe(0, REG_MISSCNT1, 0, 0, 1);
     probe(1, REG_STICKY, als_regs_sticky_miss(1), 0);
     probe(0, REG_STICKY, 0, 0, end_sticky & ~als_regs_sticky_miss(1));
     probe(1, REG_STICKY, 0, 0);
@@ -1431,6 +1569,7 @@ module als_top_tb;
       load_bank0_skewed();
     end
     if (ctrl_mode != 0) apb_post(1, REG_CTRL, ctrl_mode);
+    if (lock_threshold >= 0) apb_post(1, REG_LOCK, lock_threshold);
     if (test_name == "regs") begin
       apb_post(1, REG_SYNC1, BAD_MARK);
       apb_post(1, REG_SYNC2, BAD_MARK);
@@ -1455,7 +1594,10 @@ module als_top_tb;
     if (ctrl_mode != 0) check_lms_bank();
     if (test_name == "lms_kd_miss") check_kd_miss();
     if (test_name == "kd_underrun") check_kd_underrun();
-    if (test_name == "regs") check_clears();
+    if (test_name == "regs") begin
+      check_clears();
+      note = $sformatf("%s, %0d partial writes refused", note, partial_writes);
+    end
     conclude(1);
   end
 
