@@ -84,7 +84,8 @@ written yet.
        hundreds of slip steps per sector.
      - serious
      - Slips are declared only outside [-1/8, 9/8), and the bin is clamped in the guard band.
-     - slip spacing assertion in the timing-loop checker; planned: a sector parked on the boundary
+     - slip spacing assertion in the timing-loop checker; ``wrap_parked`` top-level test (one sector
+       with default noise at zero offset, track 2 on the wrap boundary, no slip in the data field)
    * - R11
      - The sink stalls across two sector ends, and the tlast beat could not survive a full buffer.
      - minor
@@ -136,9 +137,11 @@ written yet.
        equalized samples decide bits written five samples earlier, so for five steps after each slip the
        detector pairs the bits one track-2 bit apart in its cross-track terms.
      - minor
-     - none yet; the pairing stream must be delayed by the equalizer delay, with a short queue for the
-       track-2 samples. Listed as a known issue.
-     - the twin showed no BER change with the fitted cross taps of 3; no test yet
+     - Each step takes its kind and bin from the loop decision of its own track-1 bit, five bits after
+       the loop made it, and its track-2 sample from a queue in emission order.
+     - ``slip_pairing_pos`` and ``slip_pairing_neg`` top-level tests (zero noise at +/-5x10^-4 with
+       cross taps of half the own main tap into y1, 37 slips, one in mid-window and one on a sector's last
+       bit, hard decisions equal the written bits)
    * - N7
      - The Mueller-Muller detectors used bare sign decisions, which give a mean of minus the second target
        tap per sample, so the track-2 loop never locked with the fitted target.
