@@ -1055,7 +1055,7 @@ module als_top_tb;
         slip_kind = positive ? 1 : 2;
         lock_threshold = XTALK_LOCK_THR;
         note = $sformatf(
-            "two full sectors at %s5e-4 with strong cross taps, phase %.3f", positive ? "+" : "-",
+            "two full sectors at %s5e-4 with strong cross taps, phase %.4f", positive ? "+" : "-",
             positive ? SLIP_PHASE_POS : SLIP_PHASE_NEG);
       end
       "wrap_parked": begin
