@@ -6,6 +6,7 @@
 #define FLAG_DATA 1
 #define FLAG_FIRST 2
 #define FLAG_LAST 4
+#define LOCK_SYNC_DELAY 14
 
 static int popcount32(uint32_t x)
 {
@@ -121,8 +122,10 @@ static int framing(als_model_t *m, int t, int bit, int64_t c)
         if (popcount32(tr->shift ^ m->csr.sync[t]) <= sync_tol) {
             tr->state = ALS_FS_DATA;
             tr->data_count = 0;
-            if (t == 1 && !m->lock_of[(c + 14) & 63])
-                als_csr_event(&m->csr, STK_LOCKLOSS, c);
+            if (t == 1) {
+                m->pair.lock_pending = 1;
+                m->pair.lock_sync = c;
+            }
         } else if (tr->win_count >= sync_win) {
             als_csr_event(&m->csr, STK_MISS1 + t, c);
             als_csr_count(&m->csr, CNT_MISS1 + t, c, 1);
@@ -338,6 +341,14 @@ void als_frm_back(als_model_t *m, int64_t c)
 
     if (c < 0)
         return;
+
+    /* the lock status at a track-2 sync mark is that of 14 cycles after its intake cycle, which the
+       back stage runs ahead of */
+    if (p->lock_pending && p->lock_sync + LOCK_SYNC_DELAY <= m->cycle) {
+        if (!m->lock_of[(p->lock_sync + LOCK_SYNC_DELAY) & 63])
+            als_csr_event(&m->csr, STK_LOCKLOSS, p->lock_sync);
+        p->lock_pending = 0;
+    }
     if (!f->read) {
         m->fs_of[c & 63][0] = ALS_FS_IDLE;
         m->fs_of[c & 63][1] = ALS_FS_IDLE;

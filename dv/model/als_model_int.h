@@ -357,6 +357,8 @@ typedef struct {
     int count;
     als_pair_step_t waiting[2];
     int waiting_count;
+    int lock_pending;
+    int64_t lock_sync;
 } als_pairing_t;
 
 typedef struct {
