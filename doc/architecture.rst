@@ -562,7 +562,9 @@ Errors, limits and reset
    * - sync mark not found in its window
      - the sector is not delivered, its known bits are discarded, sticky miss bit and counter per track
    * - track-2 loop not locked at the sync mark
-     - lock status cleared and sticky lock-loss bit set, data still delivered
+     - lock status cleared and sticky lock-loss bit set, data still delivered; the loop counts as locked
+       when T2_LOCK is set after intake cycle ``c + 6``, where ``c`` is the intake cycle of the track-2
+       sample that decides the last bit of the mark
    * - read gate falls inside a sector
      - received bits are delivered, tlast on the last received bit, sticky truncation bit
    * - read beyond the read-length limit

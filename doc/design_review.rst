@@ -24,7 +24,9 @@ written yet.
      - Every step of a read is detected. The step FIFO absorbs 320 surplus steps and als_out holds each beat
        to a fixed latency. The read-length limit, the 200-cycle read-gate gap and the late and overrun rules
        are specified.
-     - planned: back-to-back sectors at +/-5x10^-4 to the read-length limit, and one read past it
+     - ``reads_limit`` top-level test (16 full sectors in one read at +5x10^-4, then two one-sector
+       reads after gaps of 200 cycles, 336 track-2 slips in all, no beat late beyond the bound and no
+       late or overrun bit); planned: a read past the limit
    * - R2
      - A stream carries at most two LLRs per cycle, but track 2 delivers 2.001 bits per cycle at
        +5x10^-4, so every track-2 sector ended about 9 cycles late.

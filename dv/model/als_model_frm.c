@@ -6,7 +6,7 @@
 #define FLAG_DATA 1
 #define FLAG_FIRST 2
 #define FLAG_LAST 4
-#define LOCK_SYNC_DELAY 14
+#define LOCK_SYNC_DELAY 6
 
 static int popcount32(uint32_t x)
 {
@@ -342,8 +342,8 @@ void als_frm_back(als_model_t *m, int64_t c)
     if (c < 0)
         return;
 
-    /* the lock status at a track-2 sync mark is that of 14 cycles after its intake cycle, which the
-       back stage runs ahead of */
+    /* the lock status at a track-2 sync mark is that after intake cycle c + 6, which the back stage
+       may run ahead of at the end of a run */
     if (p->lock_pending && p->lock_sync + LOCK_SYNC_DELAY <= m->cycle) {
         if (!m->lock_of[(p->lock_sync + LOCK_SYNC_DELAY) & 63])
             als_csr_event(&m->csr, STK_LOCKLOSS, p->lock_sync);

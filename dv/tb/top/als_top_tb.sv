@@ -721,6 +721,74 @@ module als_top_tb;
                ) + HEADER_SPAN + longint'(data_bits), 1);
   endtask
 
+  // Full sectors up to the read-length limit in one read, then one-sector reads, each after a gap of
+  // the minimum 200 cycles. Each track's preamble after a gap is lengthened so that 512 preamble bits
+  // follow the next read's start on that track, since track 2 drifts against track 1.
+  localparam int LIMIT_SECTORS = 16;
+  localparam int LIMIT_READS = 3;
+  localparam longint MIN_GAP_CYCLES = 200;
+  localparam longint TAIL_BITS = 16;
+  bit limit_test = 0;
+
+  function automatic longint track2_index_at(real instant);
+    real phase = als_chan_t2_instant(chan, 0);
+    real period = als_chan_t2_instant(chan, 1) - phase;
+    return longint'($ceil((instant - phase) / period));
+  endfunction
+
+  task automatic plan_limit_reads();
+    longint next[2] = '{0, 0};
+    longint start = READ_LEAD;
+    int sector = 0;
+    for (int read = 0; read < LIMIT_READS; read++) begin
+      int count = read == 0 ? LIMIT_SECTORS : 1;
+      longint stop;
+      window_t window;
+      for (int index = 0; index < count; index++, sector++) begin
+        longint preamble[2];
+        sector_t expected;
+        preamble[0] = longint'(PREAMBLE_BITS);
+        preamble[1] = longint'(PREAMBLE_BITS);
+        // the sectors after a gap start 512 bits after the read's start on each track
+        if (read > 0 && index == 0) begin
+          preamble[0] = start + longint'(PREAMBLE_BITS) - next[0];
+          preamble[1] = track2_index_at(real'(start)) + longint'(PREAMBLE_BITS) - next[1];
+        end
+        for (int track = 1; track <= 2; track++) begin
+          als_chan_write_sector(chan, track, int'(preamble[track-1]), SYNC_MARK, SECTOR_DATA_BITS, CHAN_RANDOM);
+          expected = '{
+              first_bit: int'(next[track-1] + preamble[track-1]) + SYNC_BITS,
+              count: SECTOR_DATA_BITS,
+              tolerance: 0,
+              read: reads_planned
+          };
+          if (track == 1) begin
+            written1.sectors.push_back(expected);
+            kd1.add_sector(chan, 1, expected.first_bit, SECTOR_DATA_BITS);
+          end else begin
+            written2.sectors.push_back(expected);
+            kd2.add_sector(chan, 2, expected.first_bit, SECTOR_DATA_BITS);
+          end
+          next[track-1] += preamble[track-1] + longint'(SYNC_BITS) + longint'(SECTOR_DATA_BITS);
+        end
+      end
+
+      // the read ends just after the later track's data field, then the gate stays low for the gap
+      stop = next[0];
+      if (longint'($ceil(als_chan_t2_instant(chan, next[1]))) > stop)
+        stop = longint'($ceil(als_chan_t2_instant(chan, next[1])));
+      stop = (stop + TAIL_BITS + 1) & ~longint'(1);
+      window = '{start: start, stop: stop, read: reads_planned};
+      windows.push_back(window);
+      reads_planned++;
+      start = stop + 2 * MIN_GAP_CYCLES;
+    end
+
+    // the preamble that the last read ends in
+    for (int track = 1; track <= 2; track++)
+      als_chan_write_sector(chan, track, PREAMBLE_BITS, SYNC_MARK, SECTOR_DATA_BITS, CHAN_RANDOM);
+  endtask
+
   // apb
   task automatic apb_post(bit write, int addr, int unsigned data, bit model_check = 1,
                          int strobe = 'hF);
@@ -877,7 +945,8 @@ module als_top_tb;
       end
       if (test_name == "zero_noise_offset" && slips1 + slips2 == 0) fail("no slip step in the run");
       if (swap_test) check_swap_banks();
-      if (slip_steps != null) check_slip_steps();
+      if (slip_steps != null && !limit_test) check_slip_steps();
+      if (limit_test) check_limit_reads();
       if (reset_read >= 0 && resets != 1)
         fail($sformatf("%0d resets under traffic, expected 1", resets));
       if (te_compared == 0) fail("no te word was compared");
@@ -1058,6 +1127,20 @@ module als_top_tb;
             "two full sectors at %s5e-4 with strong cross taps, phase %.4f", positive ? "+" : "-",
             positive ? SLIP_PHASE_POS : SLIP_PHASE_NEG);
       end
+      "reads_limit": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 5.0e-4);
+        plan_limit_reads();
+        slip_steps = new();
+        slip_kind = 1;
+        limit_test = 1;
+        note = $sformatf(
+            "%0d full sectors in one read at +5e-4, then %0d one-sector reads after gaps of %0d cycles",
+            LIMIT_SECTORS,
+            LIMIT_READS - 1,
+            MIN_GAP_CYCLES
+        );
+      end
       "wrap_parked": begin
         als_chan_set(chan, "t2_offset", 0.0);
         als_chan_set(chan, "t2_phase", 0.0);
@@ -1134,6 +1217,16 @@ module als_top_tb;
         slip_steps.mid_window[slip_kind],
         slip_steps.on_last[slip_kind]
     );
+  endtask
+
+  // within the read-length limit no beat is late and the step fifo never overruns
+  task automatic check_limit_reads();
+    int unsigned late_overrun = 32'h380;
+    if (reads_started != longint'(LIMIT_READS))
+      fail($sformatf("%0d reads started, expected %0d", reads_started, LIMIT_READS));
+    if ((end_sticky & late_overrun) != 0)
+      fail($sformatf("sticky %08h has a late or overrun bit within the read-length limit", end_sticky));
+    note = $sformatf("%s, %0d track-2 slips, %0d track-1 slips", note, slip_steps.slips[1], slip_steps.slips[2]);
   endtask
 
   // the stall ends long before the next sector's first known-data beat is needed
