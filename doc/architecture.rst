@@ -462,9 +462,10 @@ two sectors merged.
 Registers and banks (als_csr)
 -----------------------------
 
-Two banks each hold the 48 FIR coefficients, the 2-D target and the perceptron weights and biases. Each
-bank is active, draining or free. After reset bank 0 is active and bank 1 is free. Software writes only a
-free bank. The bank bit is attached to every sample at the intake and travels with it and with its step.
+Two banks each hold the 48 FIR coefficients, the 2-D target, and the perceptron weights, biases and
+shifts. Each bank is active, draining or free. After reset bank 0 is active and bank 1 is free. Software
+writes only a free bank. The bank bit is attached to every sample at the intake and travels with it and
+with its step.
 
 A swap written in cycle ``q`` is pending from cycle ``q + 1``. It waits while the other bank is still
 draining, and in a cycle in which an APB write addressed to the other bank completes, whatever its

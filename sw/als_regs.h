@@ -1,7 +1,8 @@
 #ifndef ALS_REGS_H
 #define ALS_REGS_H
 
-/* register offsets from the block's APB base */
+/* register offsets from the block's APB base
+   every write must set all four byte strobes: a partial write is refused with PSLVERR and has no effect */
 #define ALS_ID 0x0000u
 #define ALS_CTRL 0x0004u
 #define ALS_STATUS 0x0008u
@@ -102,6 +103,14 @@
 #define ALS_NN_BIASES 34
 #define ALS_BANK_NN_WEIGHT(b, n) (ALS_BANK(b) + 0x400u + 4u * (n))
 #define ALS_BANK_NN_BIAS(b, n) (ALS_BANK(b) + 0xA00u + 4u * (n))
+#define ALS_BANK_NN_SHIFT(b) (ALS_BANK(b) + 0xB00u)
+#define ALS_NN_SHIFT_VALUE(llr_shift, l1_shift, hid_shift, out_shift)                       \
+  (((llr_shift) & 0xFu) | (((l1_shift) & 0xFu) << 4) | (((hid_shift) & 0xFu) << 8) |   \
+   (((out_shift) & 0xFu) << 12))
+#define ALS_NN_SHIFT_LLR(word) ((word) & 0xFu)
+#define ALS_NN_SHIFT_L1(word) (((word) >> 4) & 0xFu)
+#define ALS_NN_SHIFT_HID(word) (((word) >> 8) & 0xFu)
+#define ALS_NN_SHIFT_OUT(word) (((word) >> 12) & 0xFu)
 
 /* capture SRAM */
 #define ALS_CAPTURE 0x8000u

@@ -8,6 +8,7 @@ module als_csr (
     input  wire        penable_i,
     input  wire        pwrite_i,
     input  wire [31:0] pwdata_i,
+    input  wire [ 3:0] pstrb_i,
     output wire        pready_o,
     output reg  [31:0] prdata_o,
     output reg         pslverr_o,
@@ -47,9 +48,11 @@ module als_csr (
     output wire [ 9:0] csr_latency_o,
     output wire [ 7:0] csr_llr_scale_o,
 
-    // perceptron weights and biases, both banks
+    // perceptron weights, biases and shifts, both banks
     output wire [8*402-1:0] csr_nn0_o,
     output wire [8*402-1:0] csr_nn1_o,
+    output wire [   15:0] csr_nns0_o,
+    output wire [   15:0] csr_nns1_o,
 
     // status
     input wire       itr_lock_i,
@@ -57,9 +60,11 @@ module als_csr (
     input wire [1:0] frm_fs2_i,
     input wire       frm_busy_i,
     input wire       det_busy_i,
+    input wire       nnp_busy_i,
+    input wire       det2_busy_i,
     input wire       out_busy_i,
-    input wire [1:0] det_vld_i,
-    input wire [1:0] det_bank_i,
+    input wire [1:0] det2_vld_i,
+    input wire [1:0] det2_bank_i,
 
     // events
     input wire [1:0] eq_sat1_i,
@@ -92,6 +97,7 @@ module als_csr (
   localparam integer NN_NUM = ALS_NN_W_NUM + ALS_NN_B_NUM;
   localparam integer STICKY_W = 15;
   localparam integer CNT_W = 16;
+  localparam integer SHIFT_W = ALS_NN_SHIFT_W;
   localparam integer IDLE_GUARD = 16;
 
   // register offsets
@@ -132,6 +138,7 @@ module als_csr (
   reg  [        31:0] tgt_own_q                                   [         0:1];
   reg  [        31:0] tgt_cross_q                                 [         0:1];
   reg  [         7:0] nn_q                                        [0:2*NN_NUM-1];
+  reg  [ SHIFT_W-1:0] nn_shift_q                                  [         0:1];
 
   // bank control
   reg                 bank_act_q;
@@ -191,7 +198,9 @@ module als_csr (
   wire bias_hit_s0 = in_bank_s0 && (bank_off_s0 >= 12'hA00) && (bias_idx_s0 < ALS_NN_B_NUM[9:0]);
   wire [9:0] nn_index_s0 = wgt_hit_s0 ? wgt_idx_s0 : (bias_idx_s0 + ALS_NN_W_NUM[9:0]);
   wire [9:0] nn_addr_s0 = addr_bank_s0 ? (nn_index_s0 + NN_NUM[9:0]) : nn_index_s0;
-  wire bank_hit_s0 = coef_hit_s0 || own_hit_s0 || cross_hit_s0 || wgt_hit_s0 || bias_hit_s0;
+  wire shift_hit_s0 = in_bank_s0 && (bank_off_s0 == 12'hB00);
+  wire bank_hit_s0 = coef_hit_s0 || own_hit_s0 || cross_hit_s0 || wgt_hit_s0 || bias_hit_s0 ||
+      shift_hit_s0;
 
   reg reg_hit_s0;
   reg [31:0] reg_rdata_s0;
@@ -201,7 +210,8 @@ module als_csr (
   wire [ 1:0] bank1_state = (bank_act_q == 1'b1) ? ALS_BK_ACTIVE :
                             (drain_q ? ALS_BK_DRAINING : ALS_BK_FREE);
   wire bank_free_s0 = (addr_bank_s0 != bank_act_q) && !drain_q;
-  wire read_active = read_gate_i || frm_busy_i || det_busy_i || out_busy_i;
+  wire pipe_busy = frm_busy_i || det_busy_i || nnp_busy_i || det2_busy_i || out_busy_i;
+  wire read_active = read_gate_i || pipe_busy;
 
   always @(*) begin
     reg_hit_s0   = 1'b1;
@@ -258,6 +268,8 @@ module als_csr (
       bank_rdata_s0 = tgt_cross_q[addr_bank_s0];
     end else if (wgt_hit_s0 || bias_hit_s0) begin
       bank_rdata_s0 = {{24{nn_q[nn_addr_s0][7]}}, nn_q[nn_addr_s0]};
+    end else if (shift_hit_s0) begin
+      bank_rdata_s0 = {{(32 - SHIFT_W) {1'b0}}, nn_shift_q[addr_bank_s0]};
     end
   end
 
@@ -266,7 +278,10 @@ module als_csr (
   end
 
   // error and read data, first access cycle
-  wire err_s0 = !(reg_hit_s0 || bank_hit_s0) || (pwrite_i && bank_hit_s0 && !bank_free_s0);
+  // a write with any strobe low is refused, because every word has fields that a byte lane would split
+  wire partial_s0 = pwrite_i && (pstrb_i != 4'hF);
+  wire err_s0 = !(reg_hit_s0 || bank_hit_s0) || (pwrite_i && bank_hit_s0 && !bank_free_s0) ||
+      partial_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,6 +366,18 @@ module als_csr (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nn_shift_q[0] <= {SHIFT_W{1'b0}};
+      nn_shift_q[1] <= {SHIFT_W{1'b0}};
+    end else if (wr_done_s0 && shift_hit_s0) begin
+      nn_shift_q[addr_bank_s0] <= pwdata_i[SHIFT_W-1:0];
+    end
+  end
+
+  assign csr_nns0_o = nn_shift_q[0];
+  assign csr_nns1_o = nn_shift_q[1];
+
   genvar g;
   generate
     for (g = 0; g < NN_NUM; g = g + 1) begin : g_nn
@@ -365,10 +392,9 @@ module als_csr (
   wire gap_both = (frm_fs1_i == ALS_FS_IDLE || frm_fs1_i == ALS_FS_PRE) &&
                   (frm_fs2_i == ALS_FS_IDLE || frm_fs2_i == ALS_FS_PRE);
   wire swap_now = swap_pend_q && !drain_q && !other_wr && (!read_gate_i || gap_both);
-  wire pipe_idle = !read_gate_i && (idle_cnt_q == IDLE_GUARD[4:0]) && !frm_busy_i && !det_busy_i &&
-                   !out_busy_i;
-  wire new_left = (det_vld_i[0] && (det_bank_i[0] == bank_act_q)) ||
-                  (det_vld_i[1] && (det_bank_i[1] == bank_act_q));
+  wire pipe_idle = !read_gate_i && (idle_cnt_q == IDLE_GUARD[4:0]) && !pipe_busy;
+  wire new_left = (det2_vld_i[0] && (det2_bank_i[0] == bank_act_q)) ||
+                  (det2_vld_i[1] && (det2_bank_i[1] == bank_act_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -150,7 +150,8 @@ module als_top (
   wire [31:0] frm_al1_y;
   wire [8*(ALS_NN_W_NUM+ALS_NN_B_NUM)-1:0] csr_nn0;
   wire [8*(ALS_NN_W_NUM+ALS_NN_B_NUM)-1:0] csr_nn1;
-  wire [3:0] apb_unused = pstrb_i;
+  wire [15:0] csr_nns0;
+  wire [15:0] csr_nns1;
   wire [2:0] prot_unused = pprot_i;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -168,6 +169,7 @@ module als_top (
       .penable_i       (penable_i),
       .pwrite_i        (pwrite_i),
       .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
       .pready_o        (pready_o),
       .prdata_o        (prdata_o),
       .pslverr_o       (pslverr_o),
@@ -199,14 +201,18 @@ module als_top (
       .csr_llr_scale_o (csr_llr_scale),
       .csr_nn0_o       (csr_nn0),
       .csr_nn1_o       (csr_nn1),
+      .csr_nns0_o      (csr_nns0),
+      .csr_nns1_o      (csr_nns1),
       .itr_lock_i      (itr_lock),
       .frm_fs1_i       (frm_fs1),
       .frm_fs2_i       (frm_fs2),
       .frm_busy_i      (frm_busy),
       .det_busy_i      (det_busy),
+      .nnp_busy_i      (1'b0),
+      .det2_busy_i     (1'b0),
       .out_busy_i      (out_busy),
-      .det_vld_i       (det_vld),
-      .det_bank_i      ({det_rec[ALS_SR_CTL_W+ALS_SR_BANK], det_rec[ALS_SR_BANK]}),
+      .det2_vld_i      (det_vld),
+      .det2_bank_i     ({det_rec[ALS_SR_CTL_W+ALS_SR_BANK], det_rec[ALS_SR_BANK]}),
       .eq_sat1_i       (eq_sat1),
       .eq_sat2_i       (eq_sat2),
       .eq_gap_i        (eq_gap),
