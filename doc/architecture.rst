@@ -155,7 +155,7 @@ Window schedule
 Two engines take alternate windows. Each has a forward unit, a backward unit and an acquisition unit that
 runs the forward warm-up of its window and then the backward warm-up over the start of the next. At full
 arrival window ``w`` arrives in cycles ``32w`` to ``32w + 32``, and its LLRs leave in order from cycle
-``32w + 176``.
+``32w + 174``.
 
 .. list-table::
    :header-rows: 1
@@ -176,11 +176,20 @@ arrival window ``w`` arrives in cycles ``32w`` to ``32w + 32``, and its LLRs lea
      - 32w + 48
      - 32w + 80
    * - backward unit, LLRs in reverse
-     - 32w + 112
-     - 32w + 176
+     - 32w + 110
+     - 32w + 174
    * - LLRs leave in order
-     - 32w + 176
-     - 32w + 208
+     - 32w + 174
+     - 32w + 206
+
+The backward unit starts as the forward unit issues the last word of the window, two cycles before the
+forward unit ends. The forward metric of the window's last step is written to the store in the cycle in
+which the LLR stage needs it, so it is taken from the forward unit's metric register instead. The drain
+starts in the cycle that forms the LLR of the window's first step, the last one of the backward unit,
+and that LLR bypasses the reorder buffer. The figures of
+the table are those of the units. The step-buffer read, the six branch-metric stages, the LLR stages, the
+parity alignment of the two engines and the output register add 12 cycles to them, so at full arrival a
+step leaves the pass 186 cycles after it enters.
 
 The forward unit of window ``w + 2`` writes the forward-metric store while the backward unit of window
 ``w`` reads it, and the backward unit of window ``w + 2`` writes the reorder buffer while window ``w``

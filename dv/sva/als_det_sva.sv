@@ -47,34 +47,43 @@ module als_det_engine_sva (
     input logic [5:0] fm_wr_addr,
     input logic       fm_rd_en,
     input logic [5:0] fm_rd_addr,
+    input logic       fm_bypass,
     input logic       ro_wr_en,
     input logic [5:0] ro_wr_addr,
     input logic       ro_rd_en,
     input logic [5:0] ro_rd_addr0,
     input logic [5:0] ro_rd_addr1,
+    input logic       ro_bypass,
     input logic [3:0] wr_ptr,
     input logic [3:0] out_ptr
 );
 
   logic [63:0] fm_pending;
   logic [63:0] ro_pending;
+  logic        fm_bypass_q;
+  logic [ 5:0] fm_bypass_addr_q;
 
+  // a bypassed word is consumed as it is written, so it never becomes pending
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fm_pending <= '0;
       ro_pending <= '0;
+      fm_bypass_q <= 1'b0;
+      fm_bypass_addr_q <= '0;
     end else begin
       automatic logic [63:0] fm_next = fm_pending;
       automatic logic [63:0] ro_next = ro_pending;
-      if (fm_rd_en) fm_next[fm_rd_addr] = 1'b0;
-      if (fm_wr_en) fm_next[fm_wr_addr] = 1'b1;
+      if (fm_rd_en && !fm_bypass) fm_next[fm_rd_addr] = 1'b0;
+      if (fm_wr_en && !(fm_bypass_q && fm_wr_addr == fm_bypass_addr_q)) fm_next[fm_wr_addr] = 1'b1;
       if (ro_rd_en) begin
-        ro_next[ro_rd_addr0] = 1'b0;
+        if (!ro_bypass) ro_next[ro_rd_addr0] = 1'b0;
         ro_next[ro_rd_addr1] = 1'b0;
       end
-      if (ro_wr_en) ro_next[ro_wr_addr] = 1'b1;
+      if (ro_wr_en && !(ro_bypass && ro_wr_addr == ro_rd_addr0)) ro_next[ro_wr_addr] = 1'b1;
       fm_pending <= fm_next;
       ro_pending <= ro_next;
+      fm_bypass_q <= fm_bypass;
+      fm_bypass_addr_q <= fm_rd_addr;
     end
   end
 
@@ -84,7 +93,13 @@ module als_det_engine_sva (
       fm_wr_en |-> !fm_pending[fm_wr_addr] || (fm_rd_en && fm_rd_addr == fm_wr_addr));
 
   fm_read_written :
-  assert property (@(posedge clk) disable iff (!rst_n) fm_rd_en |-> fm_pending[fm_rd_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fm_rd_en && !fm_bypass |-> fm_pending[fm_rd_addr]);
+
+  // the bypassed alpha is the word written in the next cycle
+  fm_bypass_written_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fm_bypass |=> fm_wr_en && fm_wr_addr == $past(fm_rd_addr));
 
   reorder_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -93,7 +108,12 @@ module als_det_engine_sva (
 
   reorder_read_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ro_rd_en |-> ro_pending[ro_rd_addr0] && ro_pending[ro_rd_addr1]);
+      ro_rd_en && !ro_bypass |-> ro_pending[ro_rd_addr0] && ro_pending[ro_rd_addr1]);
+
+  // the first pair of a drain takes its first step from the write port
+  reorder_bypass_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ro_rd_en && ro_bypass |-> ro_wr_en && ro_wr_addr == ro_rd_addr0 && ro_pending[ro_rd_addr1]);
 
   descriptor_slots :
   assert property (@(posedge clk) disable iff (!rst_n) 4'(wr_ptr - out_ptr) <= 4'd8);
@@ -223,11 +243,13 @@ bind als_det_engine als_det_engine_sva u_engine_sva (
     .fm_wr_addr (fm_wr_addr),
     .fm_rd_en   (bu_acs_vld),
     .fm_rd_addr (fm_rd_addr),
+    .fm_bypass  (bu_acs_vld && bu_acs_index == 6'd0 && fu_acs_vld && fu_acs_index == 6'd62),
     .ro_wr_en   (llr_vld),
     .ro_wr_addr (llr_tag[5:0]),
     .ro_rd_en   (out_run && !out_zero),
     .ro_rd_addr0(addr0),
     .ro_rd_addr1(addr1),
+    .ro_bypass  (out_go),
     .wr_ptr     (wr_ptr_q),
     .out_ptr    (out_ptr_q)
 );

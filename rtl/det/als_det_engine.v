@@ -179,7 +179,12 @@ module als_det_engine #(
   wire [2:0] bu_slot = bu_ptr_q[2:0];
   wire [PTR_W-1:0] fu_running = fu_ptr_q - 1'b1;
   wire bu_has = bu_ptr_q != fu_ptr_q;
-  wire fu_finished = bu_has && !(fu_busy && (fu_running == bu_ptr_q));
+  // The backward unit may start as the forward unit issues its last word, two cycles before it ends.
+  // The alpha of the window's last step is then still being written, so the llr stage takes it from the
+  // forward unit's metric register.
+  wire [5:0] fu_index;
+  wire fu_ending = fu_index == 6'd62;
+  wire fu_finished = bu_has && !(fu_busy && (fu_running == bu_ptr_q) && !fu_ending);
   wire [PTR_W-1:0] acq_lead_bu_now = acq_ptr_q - bu_ptr_q;
   wire bu_bwd_ready = (acq_lead_bu_now != 4'd0) && !acq_lead_bu_now[PTR_W-1];
   wire bu_busy;
@@ -218,6 +223,8 @@ module als_det_engine #(
   // outputs of the shared unit that this engine does not need for a given role
   /* verilator lint_off UNUSEDSIGNAL */
   wire [5:0] acq_acs_index;
+  wire [5:0] acq_index;
+  wire [5:0] bu_index;
   wire [MW-1:0] acq_metric;
   wire [575:0] acq_tab;
   wire [1:0] acq_tab_type;
@@ -267,6 +274,7 @@ module als_det_engine #(
       .start_long_i  (1'b0),
       .start_job_i   ({bwd_start, acq_slot[0]}),
       .busy_o        (acq_busy),
+      .index_o       (acq_index),
       .done_o        (acq_done),
       .rd_en_o       (acq_rd_en_o),
       .rd_addr_o     (acq_rd_addr_o),
@@ -298,6 +306,7 @@ module als_det_engine #(
       .start_long_i  (1'b1),
       .start_job_i   (fu_slot[0]),
       .busy_o        (fu_busy),
+      .index_o       (fu_index),
       .done_o        (fu_done),
       .rd_en_o       (fu_rd_en_o),
       .rd_addr_o     (fu_rd_addr_o),
@@ -329,6 +338,7 @@ module als_det_engine #(
       .start_long_i  (1'b1),
       .start_job_i   (bu_slot[0]),
       .busy_o        (bu_busy),
+      .index_o       (bu_index),
       .done_o        (bu_done),
       .rd_en_o       (bu_rd_en_o),
       .rd_addr_o     (bu_rd_addr_o),
@@ -367,6 +377,7 @@ module als_det_engine #(
   );
 
   // llr stage inputs one cycle after the backward recursion step
+  reg alpha_bypass_q;
   reg llr_vld_q;
   reg [6:0] llr_tag_q;
   reg [MW-1:0] llr_beta_q;
@@ -377,11 +388,13 @@ module als_det_engine #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      alpha_bypass_q <= 1'b0;
       llr_vld_q <= 1'b0;
       llr_tag_q <= 7'd0;
       tab_type_d1_q <= 2'd0;
       tab_type_d2_q <= 2'd0;
     end else begin
+      alpha_bypass_q <= bu_acs_vld && (bu_acs_index == 6'd0) && fu_acs_vld && (fu_acs_index == 6'd62);
       llr_vld_q <= bu_acs_vld;
       llr_tag_q <= {bu_acs_last, fm_rd_addr};
       tab_type_d1_q <= bu_tab_type;
@@ -416,7 +429,7 @@ module als_det_engine #(
       .vld_i  (llr_vld_q),
       .type_i (tab_type_d2_q),
       .tag_i  (llr_tag_q),
-      .alpha_i(fm_rd_data),
+      .alpha_i(alpha_bypass_q ? fu_metric : fm_rd_data),
       .beta_i (llr_beta_q),
       .tab_i  (tab_d2_q),
       .vld_o  (llr_vld),
@@ -435,14 +448,15 @@ module als_det_engine #(
   end
 
   // in-order drain, two steps a cycle, then zero LLRs over the look-ahead after a read's last window
-  reg out_go_q;
+  // the drain starts with the window's last llr, which bypasses the reorder buffer
   reg out_active_q;
   reg [5:0] out_index_q;
+  wire out_go = llr_vld && llr_tag[6];
   wire [2:0] out_slot = out_ptr_q[2:0];
   wire out_dir = out_ptr_q[0];
   wire out_tail = desc_last_q[out_slot];
-  wire out_run = out_go_q || out_active_q;
-  wire [5:0] out_index = out_go_q ? 6'd0 : out_index_q;
+  wire out_run = out_go || out_active_q;
+  wire [5:0] out_index = out_go ? 6'd0 : out_index_q;
   wire out_end = out_tail ? (out_index == 6'd47) : (out_index == 6'd31);
   wire [5:0] even_addr = {out_index[4:0], 1'b0};
   wire [5:0] addr0 = out_dir ? ~even_addr : even_addr;
@@ -451,12 +465,10 @@ module als_det_engine #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_go_q <= 1'b0;
       out_active_q <= 1'b0;
       out_index_q <= 6'd0;
       out_ptr_q <= {PTR_W{1'b0}};
     end else begin
-      out_go_q <= llr_vld && llr_tag[6];
       if (out_run) begin
         out_active_q <= !out_end;
         out_index_q  <= out_index + 6'd1;
@@ -467,7 +479,8 @@ module als_det_engine #(
     end
   end
 
-  wire [2*ALS_LLR_W-1:0] out_step0 = out_zero ? {2 * ALS_LLR_W{1'b0}} : reorder_q[addr0];
+  wire [2*ALS_LLR_W-1:0] out_first = out_go ? {llr2, llr1} : reorder_q[addr0];
+  wire [2*ALS_LLR_W-1:0] out_step0 = out_zero ? {2 * ALS_LLR_W{1'b0}} : out_first;
   wire [2*ALS_LLR_W-1:0] out_step1 = out_zero ? {2 * ALS_LLR_W{1'b0}} : reorder_q[addr1];
 
   // engine 0 drains one cycle later, so that both engines read the step buffer on their own parity

@@ -12,6 +12,7 @@ module als_det_unit #(
     input  wire             start_long_i,
     input  wire [JOB_W-1:0] start_job_i,
     output wire             busy_o,
+    output wire [      5:0] index_o,
     output wire             done_o,
 
     output wire        rd_en_o,
@@ -70,6 +71,7 @@ module als_det_unit #(
   assign rd_en_o   = issue && !index[0];
   assign rd_addr_o = start_i ? start_word_i : word_q;
   assign busy_o    = active_q;
+  assign index_o   = index_q;
   assign done_o    = issue && last;
 
   always @(posedge clk or negedge rst_n) begin
