@@ -454,7 +454,7 @@ data bit 0 of each sector, and a sector's last bit (or its last received bit) en
 Each beat is due at the stamp of its last bit plus ``LATENCY``. A beat leaves at the later of its due
 time and one cycle after the previous beat of its track, while the sink is ready. For track 1 this is its
 due time, except for the second of two beats of a truncated sector that fall due together. The output
-path takes 7 cycles from the pass to the port. A beat whose later bit leaves the pass fewer than 7 cycles
+path takes 7 cycles from pass 2 to the port. A beat whose later bit leaves pass 2 fewer than 7 cycles
 before its due time is late: it leaves 7 cycles after that bit, or one cycle after the previous beat if
 that is later, and sets the sticky late bit. A beat that has fallen due stays due however long the sink
 stalls.
@@ -528,6 +528,10 @@ Memories
 Latency budget
 --------------
 
+The depths are counted from the stamp of a step at full arrival. The depth to the issue of a step (20
+cycles in all), the two passes and the noise predictor were measured in the top-level testbench, and the
+output path is fixed by als_out.
+
 .. list-table::
    :header-rows: 1
 
@@ -541,25 +545,24 @@ Latency budget
      - 4
    * - decisions and step forming, with the hold for the sync search
      - 8
-   * - pass 1 (schedule 176, step buffer, branch metrics, LLR stage and output 13)
-     - 189
+   * - pass 1 (window schedule 174, pipeline 12)
+     - 186
    * - noise predictor, with the wait for step k + 2
-     - 20 at most
+     - 18
    * - pass 2
-     - 189
+     - 186
    * - scaling, packing and the output buffer
      - 7
    * - pipeline
-     - about 433
+     - 417
    * - programmed latency (default)
      - 590, within the limit of 600
 
 The rest of the latency is held in als_out. At +5x10^-4 the step stream runs at 2.001 steps per cycle
 against the two a pass takes, so the step FIFO fills by about one step per 1,000 cycles. The 320 surplus
-steps of the read-length limit take 160 cycles. With the stage depths measured so far the pipeline leaves
-157 cycles at the default latency, which covers 314 surplus steps, so three cycles must still come out of
-the two-pass pipeline.
-The read gate must then stay low for at least 200 cycles, so the backlog drains.
+steps of the read-length limit take 160 cycles. The pipeline leaves 173 cycles at the default latency, so
+the limit is met with 13 cycles to spare. The read gate must then stay low for at least 200 cycles, so
+the backlog drains.
 
 Errors, limits and reset
 ------------------------

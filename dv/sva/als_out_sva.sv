@@ -233,3 +233,57 @@ bind als_out als_out_sva u_als_out_sva2 (
     .tkeep     (t2_tkeep_o),
     .tlast     (t2_tlast_o)
 );
+
+// two-pass top level
+module als_top_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] det_vld,
+    input logic [61:0] det_rec,
+    input logic [ 1:0] frm_al1_vld,
+    input logic [ 1:0] nnp_step_vld,
+    input logic [ 1:0] det2_vld,
+    input logic [61:0] det2_rec
+);
+
+  logic [30:0] pass1[$];
+
+  // every step of pass 1 leaves pass 2 once, in order and with its record unchanged
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass1.delete();
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        if (det2_vld[l]) begin
+          if (pass1.size() == 0) begin
+            $error("step leaves pass 2 that never left pass 1");
+          end else begin
+            if (det2_rec[31*l+:31] != pass1[0]) $error("pass 2 record differs from pass 1");
+            void'(pass1.pop_front());
+          end
+        end
+      end
+      if (det_vld[0]) pass1.push_back(det_rec[30:0]);
+      if (det_vld[0] && det_vld[1]) pass1.push_back(det_rec[61:31]);
+    end
+  end
+
+  // the alignment fifo is read exactly with the steps that leave pass 1
+  alignment_read_with_pass1 :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_al1_vld == det_vld);
+
+  predictor_lane1_with_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n) nnp_step_vld[1] |-> nnp_step_vld[0]);
+
+endmodule
+
+bind als_top als_top_sva u_als_top_sva (
+    .clk         (clk),
+    .rst_n       (rst_sync_n),
+    .det_vld     (det_vld),
+    .det_rec     (det_rec),
+    .frm_al1_vld (frm_al1_vld),
+    .nnp_step_vld(nnp_step_vld),
+    .det2_vld    (det2_vld),
+    .det2_rec    (det2_rec)
+);

@@ -121,6 +121,21 @@ module als_top (
   wire [2*ALS_LLR_W-1:0] det_llr2;
   wire det_busy;
 
+  // noise predictor and pass 2
+  // the alignment fifo's read strobe equals det_vld, which the predictor takes; a bound checker asserts it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] frm_al1_vld;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] frm_al1_y;
+  wire [1:0] nnp_step_vld;
+  wire [2*ALS_SR_W-1:0] nnp_step;
+  wire nnp_busy;
+  wire [1:0] det2_vld;
+  wire [2*ALS_SR_CTL_W-1:0] det2_rec;
+  wire [2*ALS_LLR_W-1:0] det2_llr1;
+  wire [2*ALS_LLR_W-1:0] det2_llr2;
+  wire det2_busy;
+
   // status and events
   wire [1:0] eq_sat1;
   wire [1:0] eq_sat2;
@@ -144,14 +159,14 @@ module als_top (
   wire out_enddrop2;
   wire out_busy;
 
-  // consumed by the noise predictor and the second pass, which are not built yet
+  // perceptron parameters
+  wire [8*ALS_NN_NUM-1:0] csr_nn0;
+  wire [8*ALS_NN_NUM-1:0] csr_nn1;
+  wire [ALS_NN_SHIFT_W-1:0] csr_nns0;
+  wire [ALS_NN_SHIFT_W-1:0] csr_nns1;
+
+  // pprot_i is accepted and ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] frm_al1_vld;
-  wire [31:0] frm_al1_y;
-  wire [8*(ALS_NN_W_NUM+ALS_NN_B_NUM)-1:0] csr_nn0;
-  wire [8*(ALS_NN_W_NUM+ALS_NN_B_NUM)-1:0] csr_nn1;
-  wire [15:0] csr_nns0;
-  wire [15:0] csr_nns1;
   wire [2:0] prot_unused = pprot_i;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -208,11 +223,11 @@ module als_top (
       .frm_fs2_i       (frm_fs2),
       .frm_busy_i      (frm_busy),
       .det_busy_i      (det_busy),
-      .nnp_busy_i      (1'b0),
-      .det2_busy_i     (1'b0),
+      .nnp_busy_i      (nnp_busy),
+      .det2_busy_i     (det2_busy),
       .out_busy_i      (out_busy),
-      .det2_vld_i      (det_vld),
-      .det2_bank_i     ({det_rec[ALS_SR_CTL_W+ALS_SR_BANK], det_rec[ALS_SR_BANK]}),
+      .det2_vld_i      (det2_vld),
+      .det2_bank_i     ({det2_rec[ALS_SR_CTL_W+ALS_SR_BANK], det2_rec[ALS_SR_BANK]}),
       .eq_sat1_i       (eq_sat1),
       .eq_sat2_i       (eq_sat2),
       .eq_gap_i        (eq_gap),
@@ -376,13 +391,45 @@ module als_top (
       .det_busy_o    (det_busy)
   );
 
+  als_nnp u_nnp (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .det_vld_i     (det_vld),
+      .det_rec_i     (det_rec),
+      .det_llr1_i    (det_llr1),
+      .det_llr2_i    (det_llr2),
+      .frm_al1_y_i   (frm_al1_y),
+      .csr_nn0_i     (csr_nn0),
+      .csr_nn1_i     (csr_nn1),
+      .csr_nns0_i    (csr_nns0),
+      .csr_nns1_i    (csr_nns1),
+      .nnp_step_vld_o(nnp_step_vld),
+      .nnp_step_o    (nnp_step),
+      .nnp_busy_o    (nnp_busy)
+  );
+
+  als_det u_det2 (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .step_vld_i    (nnp_step_vld),
+      .step_i        (nnp_step),
+      .csr_bm_shift_i(csr_bm_shift),
+      .csr_tgt0_i    (csr_tgt0),
+      .csr_tgt1_i    (csr_tgt1),
+      .det_vld_o     (det2_vld),
+      .det_rec_o     (det2_rec),
+      .det_llr1_o    (det2_llr1),
+      .det_llr2_o    (det2_llr2),
+      .det_busy_o    (det2_busy)
+  );
+
   als_out u_out (
       .clk            (clk),
       .rst_n          (rst_sync_n),
-      .det_vld_i      (det_vld),
-      .det_rec_i      (det_rec),
-      .det_llr1_i     (det_llr1),
-      .det_llr2_i     (det_llr2),
+      .det_vld_i      (det2_vld),
+      .det_rec_i      (det2_rec),
+      .det_llr1_i     (det2_llr1),
+      .det_llr2_i     (det2_llr2),
       .csr_latency_i  (csr_latency),
       .csr_llr_scale_i(csr_llr_scale),
       .t1_tvalid_o    (t1_tvalid_o),
