@@ -189,7 +189,8 @@ starts in the cycle that forms the LLR of the window's first step, the last one 
 and that LLR bypasses the reorder buffer. The figures of
 the table are those of the units. The step-buffer read, the six branch-metric stages, the LLR stages, the
 parity alignment of the two engines and the output register add 12 cycles to them, so at full arrival a
-step leaves the pass 186 cycles after it enters.
+step leaves the pass 186 cycles after it enters. Window starts of the other cycle parity cost one cycle
+more (187).
 
 The forward unit of window ``w + 2`` writes the forward-metric store while the backward unit of window
 ``w`` reads it, and the backward unit of window ``w + 2`` writes the reorder buffer while window ``w``
@@ -548,9 +549,9 @@ output path is fixed by als_out.
    * - pass 1 (window schedule 174, pipeline 12)
      - 186
    * - noise predictor, with the wait for step k + 2
-     - 18
-   * - pass 2
-     - 186
+     - 17
+   * - pass 2, whose window starts fall on the other cycle parity
+     - 187
    * - scaling, packing and the output buffer
      - 7
    * - pipeline
