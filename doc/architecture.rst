@@ -67,17 +67,28 @@ where ``c0`` is the first cycle of the read.
 Signal model and trellis
 ------------------------
 
-Track-1 bit ``a[k]`` is centred on ADC sample ``k``. Track-2 bit ``b[j]`` is centred on the instant
-``t[j]`` in units of the track-1 bit period. A step pairs ``b[j]`` with ``a[k]``, and the relative phase of
-the pair is ``tau = k - t[j]``, so ``b[j]`` lies ``tau`` before its partner. The equalized outputs follow
-the 2-D target of the active bank: own-track taps ``g0, g1`` (track 1) and ``f0, f1`` (track 2), and
-cross taps ``c0, c1`` (track 2 into y1) and ``d0, d1`` (track 1 into y2). A bit at offset ``x`` from a
-sample contributes the linear interpolation of its cross target placed at offsets 0 and 1, and nothing
-outside ``(-1, 2)``.
+Track-1 bit ``a[k]`` is centred on ADC sample ``k`` and is the timing loop's track-1 bit ``k``. Track-2
+bit ``b[j]`` is centred on the instant ``t[j]`` in units of the track-1 bit period, and is the bit of the
+track-2 sample ``j`` that the loop emits in the read (numbered from 0 in emission order). A step pairs
+``b[j]`` with ``a[k]``, and the relative phase of the pair is ``tau = k - t[j]``, so ``b[j]`` lies ``tau``
+before its partner.
+
+The held main taps 5 and 6 delay both tracks by five samples in the equalizer. The aligned samples are
+therefore
+
+.. code-block:: text
+
+   v1[k] = y1[k + 5]        v2[j] = y2[j + 5]
+
+where ``y1`` and ``y2`` are the FIR outputs numbered from 0 in each read as in the equalizer section, and
+``y1[n] = 0`` for ``n < 0``. The aligned samples follow the 2-D target of the active bank: own-track taps
+``g0, g1`` (track 1) and ``f0, f1`` (track 2), and cross taps ``c0, c1`` (track 2 into v1) and ``d0, d1``
+(track 1 into v2). A bit at offset ``x`` from a sample contributes the linear interpolation of its cross
+target placed at offsets 0 and 1, and nothing outside ``(-1, 2)``.
 
 The sample of a track-2 bit needs the current and two previous track-1 bits, but the sample of track-1 bit
 ``k`` needs the track-2 bit after its partner. The step that adds ``a[k]`` and ``b[j]`` therefore uses
-``y1[k-1]`` together with ``y2[j]``. The state holds ``a[k-1], a[k-2], b[j-1], b[j-2]``, encoded as
+``v1[k-1]`` together with ``v2[j]``. The state holds ``a[k-1], a[k-2], b[j-1], b[j-2]``, encoded as
 ``s = {a[k-1], a[k-2], b[j-1], b[j-2]}`` (bit 3 first). With the weight ``t`` in 1/32 steps, the expected
 values of a branch are, scaled by 32:
 
@@ -88,18 +99,67 @@ values of a branch are, scaled by 32:
 
 A normal step uses ``t = 2 bin + 1``, the centre of its phase bin. A slip step snaps the phase to the
 bin edge that puts the other track's newest state bit exactly on the sample, so it needs no bit outside the
-state. A track-2 slip step adds ``b[j]`` alone and uses only ``y2[j]``. A track-1 slip step adds ``a[k]``
-alone and uses only ``y1[k-1]``. With ``S3..S0`` the amplitudes of the state bits:
+state. A track-2 slip step adds ``b[j]`` alone and uses only ``v2[j]``. A track-1 slip step adds ``a[k]``
+alone and uses only ``v1[k-1]``. With ``S3..S0`` the amplitudes of the state bits:
 
 .. code-block:: text
 
    track-2 slip:  E2 = 32 f0 B[j] + 32 f1 S1 + 32 d0 S3 + 32 d1 S2
    track-1 slip:  E1 = 32 g0 S3 + 32 g1 S2 + 32 c0 S1 + 32 c1 S0
 
-Snapping costs at most 1/8 bit of cross-track phase on one step in about 2,000. The first step of a read
-uses ``y1[-1] = 0``. At the end of a read one more track-1 slip step is formed after the step of the last
-track-1 bit ``a[K]``. It carries ``y1[K]``, so the last bit is decided on its own sample, and it adds a bit
-that is not delivered (its flags are zero).
+Snapping costs at most 1/8 bit of cross-track phase on one step in about 2,000.
+
+Step pairing
+~~~~~~~~~~~~
+
+Every step takes its kind and bin from the loop decision of its own track-1 bit, and its track-2 samples
+in emission order. Let ``N`` be the number of track-1 bits of a read (two per intake cycle), ``K[k]`` and
+``bin[k]`` the kind and bin that the loop decides for bit ``k = 0..N-1``, and ``E(k)`` the number of
+track-2 samples the loop emits for bits 0 to ``k - 1``. A normal decision emits one sample, a track-2 slip
+two (the slip sample, then the partner) and a track-1 slip none. Bits before the read are taken as normal
+with bin 8, the bin of the loop's starting phase, so ``K[k]`` is normal, ``bin[k] = 8`` and ``E(k) = k``
+for ``k < 0``.
+
+The steps of a read are those of bits ``k = -5`` to ``N - 6`` in order of ``k``, followed by at most one
+tail step and the closing step. With ``e = E(k) + 5``:
+
+.. code-block:: text
+
+   K[k] normal:        normal step   y1 = v1[k-1] = y1[k+4]   y2 = v2[E(k)] = y2[e]        bin[k]
+   K[k] track-2 slip:  slip2 step                             y2 = v2[E(k)] = y2[e]        bin 0
+                       normal step   y1 = v1[k-1] = y1[k+4]   y2 = v2[E(k)+1] = y2[e+1]    bin[k]
+   K[k] track-1 slip:  slip1 step    y1 = v1[k-1] = y1[k+4]   y2 = 0                       bin 0
+
+The first step of a read (``k = -5``) therefore carries ``y1[-1] = 0``. The track-2 samples are taken in
+order from a queue: every normal and every slip2 step takes the next one, a slip1 step none, and the queue
+starts each read empty, so step by step it hands out ``y2[0], y2[1]`` and so on. The framing flags and known
+bit of a step's track-2 bit are those of the decision from the sample it takes. Sample ``y2[e]`` exists
+once the loop has handled bit ``k + 5``, or bit ``k + 6`` where a track-1 slip lies between.
+
+A read has ``T = E(N)`` track-2 samples, and the steps of bits up to ``N - 6`` take ``U = E(N - 5) + 5``
+of them. Because slips are at least 64 bits apart, ``T - U`` is -1, 0 or 1, and the end of the read is
+formed as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - steps after those of bit ``N - 6``
+   * - ``T = U``
+     - the closing step
+   * - ``T = U + 1`` (a track-2 slip among bits ``N - 5`` to ``N - 1``)
+     - a tail slip2 step with ``y2[T - 1]``, then the closing step
+   * - ``T = U - 1`` (a track-1 slip among bits ``N - 5`` to ``N - 1``, so ``K[N-6]`` is normal)
+     - the closing step, and the step of bit ``N - 6`` itself is formed as a slip1 step with
+       ``y1[N - 2]``, because its sample ``y2[T]`` does not exist
+
+The closing step is a track-1 slip step with ``y1[N - 1] = v1[N - 6]``. It adds a bit that is not
+delivered (its flags are zero), so the last bit ``a[N - 6]`` is decided on its own sample. The framing of
+both tracks sees exactly the decisions from ``y1[0..N-1]`` and ``y2[0..T-1]``, so every decided bit lies
+in exactly one step. Track-1 bits ``N - 5`` to ``N - 1``, whose samples would follow the read, are never
+decided. A read
+that the step FIFO overruns ends, for its steps, at the overrunning cycle: ``N`` and ``T`` then count
+only the bits and samples of intake cycles up to that cycle.
 
 Branch metric
 ~~~~~~~~~~~~~
@@ -215,18 +275,22 @@ intake cycle ``c`` are those of the bank that cycle's samples carry.
 LMS
 ~~~
 
-LMS runs when ``LMS_EN`` is set, on the normal step of the lane-1 track-1 bit ``k = 2c + 1`` of intake
-cycles with ``(c - c0) mod 4 = 0`` and ``c - c0 >= 16``. Both bits of that step must be data bits, and in
-known-data mode the known bits of ``a[k-2..k]`` and ``b[j-2..j]`` must be valid. als_frm forms the errors
-from the decided bits (early decisions, or known bits in known-data mode) with the branch-metric expected
-value: ``e1 = sat9(y1[k-1] - e1x)`` and ``e2 = sat9(y2[j] - e2x)``, where ``e1x`` and ``e2x`` are the
-rounded expected values. Every coefficient of the step's bank is then updated:
+LMS runs when ``LMS_EN`` is set, on intake cycles ``c`` with ``(c - c0) mod 4 = 0`` and ``c - c0 >= 16``.
+With ``n = 2 (c - c0) + 1``, it uses the normal step of track-1 bit ``m = n - 5``, the lane-1 bit of the
+cycle in the step pairing of the signal model. That step's samples are ``y1[n - 1]`` and ``y2[j]``, and
+``y2[j]`` decides its track-2 bit ``b[i]``, ``i = j - 5``. LMS runs only where ``K[m]`` is not a track-1
+slip and the loop decided normal for bits ``m + 1`` to ``m + 5``, so that ``y2[j]`` is the last track-2
+sample of cycle ``c``. Both bits of the step must be data bits, and in known-data mode the known bits of
+``a[m-2..m]`` and ``b[i-2..i]`` must be valid. als_frm forms the errors from these bits (early decisions,
+or known bits in known-data mode) with the branch-metric expected value of the step's bin ``bin[m]``:
+``e1 = sat9(y1[n-1] - e1x)`` and ``e2 = sat9(y2[j] - e2x)``, where ``e1x`` and ``e2x`` are the rounded
+expected values. Every coefficient of the step's bank is then updated:
 
 .. code-block:: text
 
    acc[f][i] = sat18(acc[f][i] - ((e * x + r) >>> MU))
 
-with ``e = e1`` and ``x = x1[k-1-i]`` or ``x2[k-1-i]`` for F11 and F21, and ``e = e2`` with
+with ``e = e1`` and ``x = x1[n-1-i]`` or ``x2[n-1-i]`` for F11 and F21, and ``e = e2`` with
 ``x = r1'[j-i]`` or ``r2'[j-i]`` for F12 and F22, and ``r = 2^(MU-1)`` (zero for ``MU = 0``). The
 rounding term keeps the taps from drifting upward. Taps 5 and 6 of F11 and of F22 are never adapted. They
 fix the equalizer delay, so that LMS and the timing loops cannot drift against each other. The update
@@ -331,15 +395,20 @@ it moves the track to sync. The mark is compared from the next bit on, and the w
 compared. The end of a read sends every track to idle. A track in data at that point has a truncated
 sector, whose last received bit is its last bit; a track in sync at that point has no miss.
 
-Steps are formed per intake cycle in time order. For each track-1 lane the track-2 slip step comes first
-where there is one, then the normal or track-1 slip step. A cycle forms at most three steps and at most
-two are issued to the pass per cycle. The step FIFO holds 512 records, which covers the read-length limit
-of 320 surplus steps. Each step is held at least for the sync search latency, so its framing flags and
-known bits are final when it is issued. The time stamp of a step is the intake cycle of its track-1 lane,
-modulo 4096. The closing track-1 slip step of the signal model is the last real step of the read and
-carries the end-of-read flag and the stamp of the step before it. Padding steps follow it. They
-carry that step's bank bit and stamp, zero samples, bin 0 and no flags. The first step of a read carries
-the start-of-read flag. A slip step carries bin 0 and a zero sample for the track it does not advance.
+Steps are formed per intake cycle in time order. Intake cycle ``c`` of a read (``n = 2 (c - c0)``)
+forms the steps of track-1 bits ``n - 5`` and ``n - 4``, whose decisions come from its own samples
+``y1[n]`` and ``y1[n + 1]``. For each of the two bits the track-2 slip step comes first where there is one,
+then the normal or track-1 slip step. A cycle forms at most three steps and at most two are issued to the
+pass per cycle. The step FIFO holds 512 records, which covers the read-length limit of 320 surplus steps.
+Each step is held at least for the sync search latency, so its framing flags and known bits are final when
+it is issued.
+
+The time stamp of the step of bit ``k`` is the intake cycle of ``y1[k + 5]``, which is ``c0 + (k + 5) div
+2``, modulo 4096. A track-2 slip step carries the stamp of the normal step after it. The tail slip2 step
+and the closing step carry the stamp of the step before them, and the closing step is the last real step of
+the read and carries the end-of-read flag. Padding steps follow it. They carry that step's bank bit and
+stamp, zero samples, bin 0 and no flags. The first step of a read carries the start-of-read flag. A slip
+step carries bin 0 and a zero sample for the track it does not advance.
 
 Known data enters per track as two bits per beat, earlier bit in bit 0, with a first-of-sector flag on the
 beat holding data bit 0. A 64-bit FIFO per track is filled ahead. At a sector's data bit 0 the FIFO head
