@@ -409,14 +409,10 @@ the intake register of the samples concerned.
      - per track-1 lane: 0 normal, 1 track-2 slip then normal, 2 track-1 slip; interpolated samples in
        time order in lanes 0 up
    * - als_eq to als_frm
-     - eq_y1 (2 x 8), eq_y2 (3 x 8), eq_y2_vld (3), eq_rd, eq_sor, eq_bank
-     - equalized samples ``y1[n]``, ``y1[n+1]`` and the cycle's track-2 samples in lanes 0 up,
-       ``ALS_FRONT_LAT`` after intake
-   * - als_eq to als_frm
-     - eq_kind (2 x 2), eq_bin (2 x 4), eq_noslip
-     - per y1 lane, the loop's kind and bin of track-1 bits ``n - 5`` and ``n - 4`` (normal and bin 8
-       before the read), and whether the loop decided normal for bits ``n - 3`` to ``n + 1``, in the
-       same cycle as the samples
+     - eq_y1 (2 x 8), eq_y2 (3 x 8), eq_kind, eq_bin, eq_rd, eq_sor, eq_bank
+     - equalized samples ``y1[n]``, ``y1[n+1]`` and the cycle's track-2 samples in lanes 0 up, with the
+       loop's kind and bin of track-1 bits ``n`` and ``n + 1``, ``ALS_FRONT_LAT`` after intake. als_frm
+       delays the kinds and bins by the five samples of the equalizer delay.
    * - als_frm to als_eq
      - frm_dec1 (2), frm_dec1_vld
      - track-1 early decisions, ``ALS_FRM_DEC_LAT`` after the samples reach als_frm

@@ -3,6 +3,8 @@ module als_frm_sva (
     input logic         rst_n,
     input logic         eq_rd_i,
     input logic [  3:0] eq_kind_i,
+    input logic [  7:0] eq_bin_i,
+    input logic         eq_sor_i,
     input logic [ 15:0] eq_y1_i,
     input logic         kd1_valid_i,
     input logic         kd1_ready_o,
@@ -19,8 +21,16 @@ module als_frm_sva (
     input logic [  9:0] held_q,
     input logic         frm_overrun_o,
     input logic         eor_s2,
-    input logic [  2:0] rec_vld_s4,
-    input logic [140:0] rec_s4,
+    input logic [  2:0] vld2_s3,
+    input logic [ 23:0] y2_s3,
+    input logic         sor_s3,
+    input logic [  2:0] rec_vld_s5,
+    input logic [140:0] rec_s5,
+    input logic         close_s5,
+    input logic [  2:0] take_s5,
+    input logic [  5:0] t2_s5,
+    input logic [  3:0] view_num,
+    input logic [  3:0] left_num,
     input logic [  9:0] step_wr_ptr,
     input logic [  9:0] step_rd_ptr,
     input logic [  3:0] step_queue_wr,
@@ -39,7 +49,10 @@ module als_frm_sva (
 
   localparam int SR_W = 47;
   localparam int FIFO_DEPTH = 512;
-  localparam int FILL_LIMIT = FIFO_DEPTH - 5;
+  localparam int FILL_LIMIT = FIFO_DEPTH - 6;
+  localparam int T2_QUEUE_DEPTH = 4;
+  localparam int EQ_DLY = 5;
+  localparam int FORM_LAT = 5;
   localparam int KD_BITS = 64;
 
   default clocking cb @(posedge clk);
@@ -82,22 +95,181 @@ module als_frm_sva (
       accept_s2 && int'(held_q) + int'(step_num_s2) > FILL_LIMIT
   ));
 
-  // closing step of a read, formed alone three cycles after the end and carrying the last y1 sample
+  // closing step of a read, after at most one tail step, carrying the last y1 sample
   logic [2:0] rec_eor;
   always_comb begin
     for (int lane = 0; lane < 3; lane++) begin
-      rec_eor[lane] = rec_vld_s4[lane] && rec_s4[lane*SR_W+8];
+      rec_eor[lane] = rec_vld_s5[lane] && rec_s5[lane*SR_W+8];
     end
   end
 
   a_close_formed :
-  assert property (eor_s2 |-> ##3 rec_vld_s4 == 3'b001 && rec_eor[0]);
+  assert property (eor_s2 |-> ##4 close_s5 && (rec_vld_s5 == 3'b001 && rec_eor == 3'b001 ||
+                                               rec_vld_s5 == 3'b011 && rec_eor == 3'b010));
 
   a_close_only_after_end :
-  assert property (rec_eor != 3'b000 |-> rec_eor == 3'b001 && $past(eor_s2, 3));
+  assert property (rec_eor != 3'b000 |-> $past(eor_s2, 4));
 
   a_close_sample :
-  assert property (rec_eor[0] |-> $past(eq_rd_i, 5) && rec_s4[31+:8] == $past(eq_y1_i[15:8], 5));
+  assert property (close_s5 |-> $past(
+      eq_rd_i, 6
+  ) && rec_s5[(rec_vld_s5[1]?SR_W : 0)+31+:8] == $past(
+      eq_y1_i[15:8], 6
+  ));
+
+  // track-2 queue: no overflow, and a step lacks its sample only at the end of a read
+  logic t2_short;
+  always_comb begin
+    t2_short = 1'b0;
+    for (int n = 0; n < 3; n++) begin
+      t2_short |= take_s5[n] && 4'(t2_s5[2*n+:2]) >= view_num;
+    end
+  end
+
+  a_t2_queue_no_overflow :
+  assert property (int'(left_num) <= T2_QUEUE_DEPTH);
+
+  a_t2_queue_settled :
+  assert property (int'(left_num) <= 3 || close_s5);
+
+  a_t2_short_only_at_end :
+  assert property (t2_short |-> $past(eor_s2, 3));
+
+  a_t2_tail_max :
+  assert property (close_s5 |-> view_num <= 1);
+
+  // Step kinds and bins against the loop decisions delayed by five samples, counted in samples.
+  // Expected record types of a cycle, packed per slot, are formed at the input and delayed to s5.
+  logic [1:0] dly_kind[EQ_DLY+2];
+  logic [3:0] dly_bin[EQ_DLY+2];
+  logic [5:0] exp_type;
+  logic [11:0] exp_bin;
+  logic [2:0] exp_vld;
+  logic [1:0] exp_num;
+  logic [1:0] lane_kind;
+  logic [3:0] lane_bin;
+  always_comb begin
+    logic [1:0] hist_kind[EQ_DLY+2];
+    logic [3:0] hist_bin [EQ_DLY+2];
+    for (int i = 0; i < EQ_DLY + 2; i++) begin
+      hist_kind[i] = eq_sor_i ? 2'd0 : dly_kind[i];
+      hist_bin[i]  = eq_sor_i ? 4'd8 : dly_bin[i];
+    end
+    exp_type = '0;
+    exp_bin  = '0;
+    exp_vld  = '0;
+    exp_num  = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      // sample 2c + lane looks back five samples
+      lane_kind = hist_kind[EQ_DLY-1-lane];
+      lane_bin  = hist_bin[EQ_DLY-1-lane];
+      if (lane_kind == 2'd1) begin
+        exp_type[2*exp_num+:2] = 2'd1;
+        exp_vld[exp_num] = 1'b1;
+        exp_num++;
+      end
+      exp_type[2*exp_num+:2] = lane_kind == 2'd2 ? 2'd2 : 2'd0;
+      exp_bin[4*exp_num+:4] = lane_kind == 2'd2 ? 4'd0 : lane_bin;
+      exp_vld[exp_num] = 1'b1;
+      exp_num++;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < EQ_DLY + 2; i++) begin
+        dly_kind[i] <= 2'd0;
+        dly_bin[i]  <= 4'd8;
+      end
+    end else begin
+      // newest sample at index 0, two samples per cycle
+      for (int i = 2; i < EQ_DLY + 2; i++) begin
+        dly_kind[i] <= eq_sor_i ? 2'd0 : dly_kind[i-2];
+        dly_bin[i]  <= eq_sor_i ? 4'd8 : dly_bin[i-2];
+      end
+      dly_kind[0] <= eq_kind_i[3:2];
+      dly_kind[1] <= eq_kind_i[1:0];
+      dly_bin[0]  <= eq_bin_i[7:4];
+      dly_bin[1]  <= eq_bin_i[3:0];
+    end
+  end
+
+  logic [ 5:0] got_type;
+  logic [11:0] got_bin;
+  always_comb begin
+    for (int n = 0; n < 3; n++) begin
+      got_type[2*n+:2] = rec_vld_s5[n] ? rec_s5[n*SR_W+:2] : 2'd0;
+      got_bin[4*n+:4]  = rec_vld_s5[n] ? rec_s5[n*SR_W+2+:4] : 4'd0;
+    end
+  end
+
+  // the last step of a read may turn into a track-1 slip when its sample does not exist
+  a_step_kind_delayed :
+  assert property (rec_vld_s5 != 3'b000 && !close_s5 |-> rec_vld_s5 == $past(
+      exp_vld, FORM_LAT
+  ) && (got_type == $past(
+      exp_type, FORM_LAT
+  ) && got_bin == $past(
+      exp_bin, FORM_LAT
+  ) || t2_short))
+  else
+    $error(
+        "step kinds: got vld %b type %h bin %h, expected vld %b type %h bin %h",
+        rec_vld_s5,
+        got_type,
+        got_bin,
+        $past(
+            exp_vld, FORM_LAT
+        ),
+        $past(
+            exp_type, FORM_LAT
+        ),
+        $past(
+            exp_bin, FORM_LAT
+        )
+    );
+
+  // track-2 samples leave the queue in order, every one of them exactly once
+  logic [8:0] y2_fifo[$];
+  logic read_tag;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      y2_fifo.delete();
+      read_tag <= 1'b0;
+    end else begin
+      logic tag;
+      logic empty;
+      logic [8:0] head;
+      tag = sor_s3 ? !read_tag : read_tag;
+      read_tag <= tag;
+      for (int n = 0; n < 3; n++) begin
+        if (rec_vld_s5[n] && rec_s5[n*SR_W+:2] inside {2'd0, 2'd1}) begin
+          empty = y2_fifo.size() == 0;
+          head  = 9'd0;
+          if (!empty) head = y2_fifo.pop_front();
+          a_t2_sample_order :
+          assert (!empty && head[7:0] == rec_s5[n*SR_W+39+:8])
+          else
+            $error(
+                "track-2 sample of slot %0d: got %h, expected %h%s",
+                n,
+                rec_s5[n*SR_W+39+:8],
+                head[7:0],
+                empty ? " (none left)" : ""
+            );
+        end
+      end
+      if (close_s5) begin
+        while (y2_fifo.size() != 0 && y2_fifo[0][8] != tag) begin
+          void'(y2_fifo.pop_front());
+          a_t2_sample_lost : assert (1'b0);
+        end
+      end
+      for (int n = 0; n < 3; n++) begin
+        if (vld2_s3[n]) y2_fifo.push_back({tag, y2_s3[8*n+:8]});
+      end
+    end
+  end
 
   // issue lanes
   a_step_lane_order :
@@ -275,6 +447,8 @@ bind als_frm als_frm_sva u_als_frm_sva (
     .rst_n         (rst_n),
     .eq_rd_i       (eq_rd_i),
     .eq_kind_i     (eq_kind_i),
+    .eq_bin_i      (eq_bin_i),
+    .eq_sor_i      (eq_sor_i),
     .eq_y1_i       (eq_y1_i),
     .kd1_valid_i   (kd1_valid_i),
     .kd1_ready_o   (kd1_ready_o),
@@ -291,8 +465,16 @@ bind als_frm als_frm_sva u_als_frm_sva (
     .held_q        (held_q),
     .frm_overrun_o (frm_overrun_o),
     .eor_s2        (eor_s2),
-    .rec_vld_s4    (rec_vld_s4),
-    .rec_s4        (rec_s4),
+    .vld2_s3       (u_form.vld2_s3_q),
+    .y2_s3         (u_form.y2_s3_q),
+    .sor_s3        (u_form.first_s3_q),
+    .rec_vld_s5    (rec_vld_s5),
+    .rec_s5        (rec_s5),
+    .close_s5      (u_form.close_s5_q),
+    .take_s5       (u_form.slot_take_s5_q),
+    .t2_s5         (u_form.slot_t2_s5_q),
+    .view_num      (u_form.view_num),
+    .left_num      (u_form.left_num),
     .step_wr_ptr   (u_step.u_fifo.wr_ptr_q),
     .step_rd_ptr   (u_step.u_fifo.rd_ptr_q),
     .step_queue_wr (u_step.u_fifo.queue_wr_q),

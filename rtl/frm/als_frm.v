@@ -63,7 +63,9 @@ module als_frm (
   `include "als_defs.vh"
 
   localparam integer FILL_W = 10;
-  localparam [FILL_W-1:0] FILL_LIMIT = ALS_STEP_FIFO_DEPTH[FILL_W-1:0] - 10'd5;
+  localparam [FILL_W-1:0] FILL_LIMIT = ALS_STEP_FIFO_DEPTH[FILL_W-1:0] - 10'd6;
+  localparam [1:0] KIND_PRE = 2'd0;
+  localparam [3:0] BIN_PRE = 4'd8;
 
   // slot layout of a cycle from the lane kinds
   function automatic [1:0] kind_of;
@@ -117,6 +119,43 @@ module als_frm (
   wire [1:0] phase = eq_sor_i ? 2'd0 : phase_q;
   wire [3:0] kind_in = {kind_of(eq_kind_i[3:2]), kind_of(eq_kind_i[1:0])};
 
+  // loop decisions through the equalizer delay of five samples
+  // Lane 0 takes lane 1 of three cycles back and lane 1 takes lane 0 of two cycles back. Cycles before
+  // the read count as normal with the bin of the starting phase.
+  reg [3:0] kind_p1_q;
+  reg [3:0] kind_p2_q;
+  reg [1:0] kind_p3_q;
+  reg [7:0] bin_p1_q;
+  reg [7:0] bin_p2_q;
+  reg [3:0] bin_p3_q;
+  wire [3:0] kind_p1 = eq_sor_i ? {2{KIND_PRE}} : kind_p1_q;
+  wire [3:0] kind_p2 = eq_sor_i ? {2{KIND_PRE}} : kind_p2_q;
+  wire [1:0] kind_p3 = eq_sor_i ? KIND_PRE : kind_p3_q;
+  wire [7:0] bin_p1 = eq_sor_i ? {2{BIN_PRE}} : bin_p1_q;
+  wire [7:0] bin_p2 = eq_sor_i ? {2{BIN_PRE}} : bin_p2_q;
+  wire [3:0] bin_p3 = eq_sor_i ? BIN_PRE : bin_p3_q;
+  wire [3:0] step_kind = {kind_p2[1:0], kind_p3};
+  wire [7:0] step_bin = {bin_p2[3:0], bin_p3};
+  wire noslip = {kind_in, kind_p1, kind_p2[3:2]} == 10'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_p1_q <= {2{KIND_PRE}};
+      kind_p2_q <= {2{KIND_PRE}};
+      kind_p3_q <= KIND_PRE;
+      bin_p1_q  <= {2{BIN_PRE}};
+      bin_p2_q  <= {2{BIN_PRE}};
+      bin_p3_q  <= BIN_PRE;
+    end else begin
+      kind_p1_q <= kind_in;
+      kind_p2_q <= kind_p1;
+      kind_p3_q <= kind_p2[3:2];
+      bin_p1_q  <= eq_bin_i;
+      bin_p2_q  <= bin_p1;
+      bin_p3_q  <= bin_p2[7:4];
+    end
+  end
+
   wire [1:0] dec1_s1;
   wire [2:0] dec2_s1;
 
@@ -151,6 +190,7 @@ module als_frm (
   reg bank_s1_q;
   reg [3:0] kind_s1_q;
   reg [7:0] bin_s1_q;
+  reg noslip_s1_q;
   reg [2*ALS_Y_W-1:0] y1_s1_q;
   reg [23:0] y2_s1_q;
   reg [2:0] vld2_s1_q;
@@ -168,6 +208,7 @@ module als_frm (
       bank_s1_q <= 1'b0;
       kind_s1_q <= 4'd0;
       bin_s1_q <= 8'd0;
+      noslip_s1_q <= 1'b0;
       y1_s1_q <= {2 * ALS_Y_W{1'b0}};
       y2_s1_q <= 24'd0;
       vld2_s1_q <= 3'd0;
@@ -183,8 +224,9 @@ module als_frm (
       rd_s1_q <= eq_rd_i;
       sor_s1_q <= eq_sor_i && eq_rd_i;
       bank_s1_q <= eq_bank_i;
-      kind_s1_q <= kind_in;
-      bin_s1_q <= eq_bin_i;
+      kind_s1_q <= step_kind;
+      bin_s1_q <= step_bin;
+      noslip_s1_q <= noslip;
       y1_s1_q <= eq_y1_i;
       y2_s1_q <= eq_y2_i;
       vld2_s1_q <= eq_rd_i ? y2_vld : 3'd0;
@@ -290,6 +332,7 @@ module als_frm (
   reg bank_s2_q;
   reg [3:0] kind_s2_q;
   reg [7:0] bin_s2_q;
+  reg noslip_s2_q;
   reg [2*ALS_Y_W-1:0] y1_s2_q;
   reg [23:0] y2_s2_q;
   reg [2:0] vld2_s2_q;
@@ -306,6 +349,7 @@ module als_frm (
       bank_s2_q <= 1'b0;
       kind_s2_q <= 4'd0;
       bin_s2_q <= 8'd0;
+      noslip_s2_q <= 1'b0;
       y1_s2_q <= {2 * ALS_Y_W{1'b0}};
       y2_s2_q <= 24'd0;
       vld2_s2_q <= 3'd0;
@@ -322,6 +366,7 @@ module als_frm (
       bank_s2_q <= bank_s1_q;
       kind_s2_q <= kind_s1_q;
       bin_s2_q <= bin_s1_q;
+      noslip_s2_q <= noslip_s1_q;
       y1_s2_q <= y1_s1_q;
       y2_s2_q <= y2_s1_q;
       vld2_s2_q <= vld2_s1_q;
@@ -336,16 +381,18 @@ module als_frm (
   end
 
   // step fifo admission
-  // A cycle overruns when it and a closing step would leave fewer than four free records, so the
-  // overrunning cycle still fits together with the closing step that ends its read.
+  // A cycle overruns when it, a tail step and a closing step would leave fewer than four free records,
+  // so the overrunning cycle still fits together with the steps that end its read. The tail step is
+  // counted when it is formed.
   reg [FILL_W-1:0] held_q;
   wire [1:0] pop_num;
+  wire tail_s5;
   wire [2:0] step_num_s2 = {1'b0, steps_of(kind_s2_q[1:0])} + {1'b0, steps_of(kind_s2_q[3:2])};
   wire accept_s2 = rd_s2_q && !drop_q;
   wire eor_s2 = accept_s2 && (end_s2 || overrun_s2);
   wire [2:0] add_num_s2 = step_num_s2 + {2'b00, eor_s2};
   wire [FILL_W-1:0] held_next = held_q + (accept_s2 ? {{(FILL_W - 3) {1'b0}}, add_num_s2} :
-      {FILL_W{1'b0}}) - {{(FILL_W - 2) {1'b0}}, pop_num};
+      {FILL_W{1'b0}}) + {{(FILL_W - 1) {1'b0}}, tail_s5} - {{(FILL_W - 2) {1'b0}}, pop_num};
   always @* begin
     end_s2 = rd_s2_q && (!rd_s1_q || sor_s1_q);
     overrun_s2 = accept_s2 && (held_q + {{(FILL_W - 3) {1'b0}}, step_num_s2} > FILL_LIMIT);
@@ -354,6 +401,7 @@ module als_frm (
   reg rd_s3_q;
   reg rd_s4_q;
   reg rd_s5_q;
+  reg rd_s6_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,6 +411,7 @@ module als_frm (
       rd_s3_q <= 1'b0;
       rd_s4_q <= 1'b0;
       rd_s5_q <= 1'b0;
+      rd_s6_q <= 1'b0;
     end else begin
       held_q <= held_next;
       if (!rd_s2_q) begin
@@ -374,6 +423,7 @@ module als_frm (
       rd_s3_q <= rd_s2_q;
       rd_s4_q <= rd_s3_q;
       rd_s5_q <= rd_s4_q;
+      rd_s6_q <= rd_s5_q;
     end
   end
 
@@ -438,8 +488,8 @@ module als_frm (
   assign frm_under2_o = under2 && csr_lms_en_i && csr_lms_kd_i;
 
   // step records
-  wire [2:0] rec_vld_s4;
-  wire [3*ALS_SR_W-1:0] rec_s4;
+  wire [2:0] rec_vld_s5;
+  wire [3*ALS_SR_W-1:0] rec_s5;
 
   als_frm_form u_form (
       .clk         (clk),
@@ -454,6 +504,7 @@ module als_frm (
       .y1_s2_i     (y1_s2_q),
       .y1_prev_s2_i(y1_prev_s2_q),
       .y2_s2_i     (y2_s2_q),
+      .vld2_s2_i   (vld2_s2_q),
       .dat1_s3_i   (dat1_s3),
       .first1_s3_i (first1_s3),
       .last1_s3_i  (last1_s3),
@@ -464,8 +515,9 @@ module als_frm (
       .kv1_s4_i    (kv1_s4),
       .kb2_s4_i    (kb2_s4),
       .kv2_s4_i    (kv2_s4),
-      .rec_vld_s4_o(rec_vld_s4),
-      .rec_s4_o    (rec_s4)
+      .rec_vld_s5_o(rec_vld_s5),
+      .rec_s5_o    (rec_s5),
+      .tail_s5_o   (tail_s5)
   );
 
   // lms errors
@@ -481,6 +533,7 @@ module als_frm (
       .phase_s2_i    (phase_s2_q),
       .kind1_s2_i    (kind_s2_q[3:2]),
       .bin1_s2_i     (bin_s2_q[7:4]),
+      .noslip_s2_i   (noslip_s2_q),
       .bank_s2_i     (bank_s2_q),
       .y1_s2_i       (y1_s2_q[ALS_Y_W-1:0]),
       .y2_s2_i       (y2_s2_q),
@@ -505,8 +558,8 @@ module als_frm (
   als_frm_step u_step (
       .clk           (clk),
       .rst_n         (rst_n),
-      .rec_vld_s4_i  (rec_vld_s4),
-      .rec_s4_i      (rec_s4),
+      .rec_vld_s5_i  (rec_vld_s5),
+      .rec_s5_i      (rec_s5),
       .frm_step_vld_o(frm_step_vld_o),
       .frm_step_o    (frm_step_o),
       .pop_num_o     (pop_num),
@@ -541,7 +594,7 @@ module als_frm (
 
   assign frm_al1_vld_o = det_vld_i & al1_head_vld;
 
-  assign frm_busy_o = eq_rd_i || rd_s1_q || rd_s2_q || rd_s3_q || rd_s4_q || rd_s5_q ||
+  assign frm_busy_o = eq_rd_i || rd_s1_q || rd_s2_q || rd_s3_q || rd_s4_q || rd_s5_q || rd_s6_q ||
       held_q != 0 || pad_busy || frm_step_vld_o != 2'b00;
 
 endmodule

@@ -4,7 +4,8 @@ module als_frm_fifo #(
     parameter integer BANKS = 2,
     parameter integer BANK_SEL_W = 1,
     parameter integer BANK_DEPTH = 256,
-    parameter integer BANK_AW = 8
+    parameter integer BANK_AW = 8,
+    parameter integer BYPASS = 0
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -143,7 +144,29 @@ module als_frm_fifo #(
 
   // head of queue
   wire [QUEUE_AW-1:0] head1 = queue_rd_q[QUEUE_AW-1:0] + 1'b1;
-  assign head_vld_o  = {queue_count > 1, queue_count != 0};
-  assign head_data_o = {queue_q[head1], queue_q[queue_rd_q[QUEUE_AW-1:0]]};
+
+  generate
+    if (BYPASS != 0) begin : g_bypass
+      // Words returning from the banks can leave in the cycle they are written into the queue, which
+      // saves a cycle of latency. Their queue slots are the ones a pop would read next.
+      wire [QUEUE_AW:0] head_num = queue_count + {{(QUEUE_AW - 1) {1'b0}}, fly_num_q};
+      wire [ WIDTH-1:0] head0 = (queue_count != 0) ? queue_q[queue_rd_q[QUEUE_AW-1:0]] : fly_data0;
+      reg  [ WIDTH-1:0] head1_data;
+      always @* begin
+        if (queue_count > 1) begin
+          head1_data = queue_q[head1];
+        end else if (queue_count == 1) begin
+          head1_data = fly_data0;
+        end else begin
+          head1_data = fly_data1;
+        end
+      end
+      assign head_vld_o  = {head_num > 1, head_num != 0};
+      assign head_data_o = {head1_data, head0};
+    end else begin : g_queue
+      assign head_vld_o  = {queue_count > 1, queue_count != 0};
+      assign head_data_o = {queue_q[head1], queue_q[queue_rd_q[QUEUE_AW-1:0]]};
+    end
+  endgenerate
 
 endmodule

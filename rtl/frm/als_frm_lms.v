@@ -12,6 +12,7 @@ module als_frm_lms (
     input wire [ 1:0] phase_s2_i,
     input wire [ 1:0] kind1_s2_i,
     input wire [ 3:0] bin1_s2_i,
+    input wire        noslip_s2_i,
     input wire        bank_s2_i,
     input wire [ 7:0] y1_s2_i,
     input wire [23:0] y2_s2_i,
@@ -45,6 +46,7 @@ module als_frm_lms (
   reg sor_s3_q;
   reg [1:0] phase_s3_q;
   reg [1:0] kind1_s3_q;
+  reg noslip_s3_q;
   reg [3:0] bin_s3_q;
   reg bank_s3_q;
   reg [63:0] tgt_s3_q;
@@ -60,6 +62,7 @@ module als_frm_lms (
       sor_s3_q <= 1'b0;
       phase_s3_q <= 2'd0;
       kind1_s3_q <= 2'd0;
+      noslip_s3_q <= 1'b0;
       bin_s3_q <= 4'd0;
       bank_s3_q <= 1'b0;
       tgt_s3_q <= 64'd0;
@@ -73,6 +76,7 @@ module als_frm_lms (
       sor_s3_q <= sor_s2_i;
       phase_s3_q <= phase_s2_i;
       kind1_s3_q <= kind1_s2_i;
+      noslip_s3_q <= noslip_s2_i;
       bin_s3_q <= bin1_s2_i;
       bank_s3_q <= bank_s2_i;
       tgt_s3_q <= bank_s2_i ? csr_tgt1_i : csr_tgt0_i;
@@ -128,7 +132,7 @@ module als_frm_lms (
         dec2_hist_q <= dec2_hist;
         dec1_hist_q <= dec1_s3_q[1];
       end
-      go_s4_q <= rd_s3_q && phase_s3_q == 2'd0 && kind1_s3_q != 2'd2 && dat1_s3_i &&
+      go_s4_q <= rd_s3_q && phase_s3_q == 2'd0 && kind1_s3_q != 2'd2 && noslip_s3_q && dat1_s3_i &&
           dat2_s3_i[last_t2];
       sor_s4_q <= sor_s3_q;
       rd_s4_q <= rd_s3_q;

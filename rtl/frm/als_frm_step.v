@@ -2,8 +2,8 @@ module als_frm_step (
     input wire clk,
     input wire rst_n,
 
-    input wire [  2:0] rec_vld_s4_i,
-    input wire [140:0] rec_s4_i,
+    input wire [  2:0] rec_vld_s5_i,
+    input wire [140:0] rec_s5_i,
 
     output reg  [ 1:0] frm_step_vld_o,
     output reg  [93:0] frm_step_o,
@@ -27,12 +27,13 @@ module als_frm_step (
       .BANKS     (4),
       .BANK_SEL_W(2),
       .BANK_DEPTH(ALS_STEP_FIFO_DEPTH / 4),
-      .BANK_AW   (7)
+      .BANK_AW   (7),
+      .BYPASS    (1)
   ) u_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push_i     (rec_vld_s4_i),
-      .push_data_i(rec_s4_i),
+      .push_i     (rec_vld_s5_i),
+      .push_data_i(rec_s5_i),
       .pop_i      (pop),
       .head_vld_o (head_vld),
       .head_data_o(head)
