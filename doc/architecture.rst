@@ -294,14 +294,17 @@ The error of cycle ``c`` is applied in cycle ``c + 10`` if ``c`` was an acquisit
 
    P(m)     = ea(m) << ACQ_KP + et(m) << TRK_KP
    I(m + 1) = sat20(I(m) + ea(m) << ACQ_KI + et(m) << TRK_KI)
-   w(m)     = I(m) + P(m)
+   w(m)     = clamp(I(m) + P(m), -W_MAX, W_MAX)        W_MAX = 2^22 - 1 = 4,194,303
 
-An error is applied only within the read that produced it. The loop is locked (``T2_LOCK``) in tracking
-once 32 consecutive tracking errors lie within plus or minus ``LOCK_THR``, and loses lock on the first
-error outside. T2_LOCK is updated when a tracking error is applied, is cleared at the first cycle of a read
-and holds after the read ends. The accumulator arithmetic is exact while ``|w|`` stays below 1/4 bit, which
-the default gains keep with a wide margin for the errors of a locked loop. Slips of either sign must be at
-least 64 track-1 bits apart. A bound checker asserts this.
+An error is applied only within the read that produced it. The loop is locked (``T2_LOCK``) in tracking once
+32 consecutive tracking errors lie within plus or minus ``LOCK_THR``, and loses lock on the first error
+outside. T2_LOCK is updated when a tracking error is applied, is cleared at the first cycle of a read and
+holds after the read ends. The loop word is clamped just below 1/4 bit per bit. A larger negative word could
+make one track-1 bit take a track-2 slip and then a track-1 slip, which one lane cannot carry. The clamp
+holds for every error and gain, in acquisition and in tracking. ``I`` is not clamped further, because sat20
+keeps it within 1/32 bit per bit. It stores its own sum, not the clamped word. With the clamp ``tau`` stays
+at or above -3/8 and below 11/8 after every bit. Slips of either sign must be at least 64 track-1 bits
+apart. A bound checker asserts this.
 
 Framing and steps (als_frm)
 ---------------------------
