@@ -12,7 +12,9 @@ module als_itr_sva (
     input logic [ 2:0] count_s4,
     input logic [ 3:0] pick_s4,
     input logic [83:0] pos_s4,
-    input logic [ 7:0] bin_s5
+    input logic [ 7:0] bin_s5,
+    input logic [27:0] w_s2,
+    input logic [27:0] tau_q
 );
 
   localparam int TAU_W = 28;
@@ -20,6 +22,7 @@ module als_itr_sva (
   localparam int ONE = 1 << FRAC;
   localparam int EIGHTH = ONE >> 3;
   localparam int SLIP_GAP = 64;
+  localparam int W_MAX = (1 << (FRAC - 2)) - 1;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -121,6 +124,21 @@ module als_itr_sva (
   a_window :
   assert property (rd_s4 |-> &window_ok);
 
+  // loop word and phase range
+  int w_value;
+  int tau_value;
+
+  always_comb begin
+    w_value   = int'(signed'(w_s2));
+    tau_value = int'(signed'(tau_q));
+  end
+
+  a_word_range :
+  assert property (w_value >= -W_MAX && w_value <= W_MAX);
+
+  a_phase_range :
+  assert property (tau_value >= -3 * EIGHTH && tau_value < ONE + 3 * EIGHTH);
+
   c_slip2 :
   cover property (itr_rd_o && (itr_kind_o[1:0] == 2'd1 || itr_kind_o[3:2] == 2'd1));
 
@@ -146,5 +164,7 @@ bind als_itr als_itr_sva u_als_itr_sva (
     .count_s4  (count_s4),
     .pick_s4   (pick_s4),
     .pos_s4    (pos_s4),
-    .bin_s5    (bin_pipe[0])
+    .bin_s5    (bin_pipe[0]),
+    .w_s2      (w_s2),
+    .tau_q     (u_nco.tau_q)
 );

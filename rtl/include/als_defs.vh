@@ -32,6 +32,7 @@ localparam integer ALS_BIN_W = 4;
 localparam integer ALS_TED_W = 11;
 localparam integer ALS_LOOP_DLY_ACQ = 10;
 localparam integer ALS_LOOP_DLY_TRK = 16;
+localparam integer ALS_LOOP_W_MAX = (1 << (ALS_TAU_FRAC - 2)) - 1;
 
 // fixed pipeline offsets
 localparam integer ALS_INTAKE_LAT = 2;

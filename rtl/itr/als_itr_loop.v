@@ -33,6 +33,11 @@ module als_itr_loop (
   localparam [AGE_W-1:0] TRK_DLY = ALS_LOOP_DLY_TRK[AGE_W-1:0];
   localparam signed [SUM_W-1:0] INT_MAX = (1 <<< (INT_W - 1)) - 1;
   localparam signed [SUM_W-1:0] INT_MIN = -(1 <<< (INT_W - 1));
+  localparam integer W_FLOOR = -ALS_LOOP_W_MAX;
+  localparam signed [SUM_W-1:0] W_MAX = ALS_LOOP_W_MAX[SUM_W-1:0];
+  localparam signed [SUM_W-1:0] W_MIN = W_FLOOR[SUM_W-1:0];
+  localparam signed [ALS_TAU_W-1:0] W_MAX_T = ALS_LOOP_W_MAX[ALS_TAU_W-1:0];
+  localparam signed [ALS_TAU_W-1:0] W_MIN_T = W_FLOOR[ALS_TAU_W-1:0];
   localparam [5:0] LOCK_RUN = 6'd32;
 
   // read age of the last intake seen on the port, plus three
@@ -98,7 +103,13 @@ module als_itr_loop (
       end else begin
         int_q <= int_sum[INT_W-1:0];
       end
-      itr_w_s2_o <= {{(ALS_TAU_W - SUM_W) {w_sum[SUM_W-1]}}, w_sum};
+      if (w_sum > W_MAX) begin
+        itr_w_s2_o <= W_MAX_T;
+      end else if (w_sum < W_MIN) begin
+        itr_w_s2_o <= W_MIN_T;
+      end else begin
+        itr_w_s2_o <= {{(ALS_TAU_W - SUM_W) {w_sum[SUM_W-1]}}, w_sum};
+      end
     end
   end
 
