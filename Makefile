@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 VFLAGS := -O2
 export BUILD VERILATOR
 
-.PHONY: all ci lint elab test mutants mutants-ci mutant-proofs clean
+.PHONY: all ci lint elab test mutants mutants-ci mutant-proofs clean synth
 
 all: ci
 
@@ -47,3 +47,17 @@ clean:
 # unbounded equivalence proofs of surviving mutants, outside ci
 mutant-proofs:
 	@set -e; for id in $$(grep -o '^M[0-9]*' dv/mutants/equivalent.tsv); do dv/mutants/proofs/prove.sh $$id; done
+
+# full-design synthesis and timing on ASAP7 at the slow corner, outside ci
+SYNTH_WORK ?= /tmp/als-synth
+SYNTH_FLOW = env -u MAKEFLAGS -u MAKELEVEL -u BUILD $(MAKE) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYNTH_WORK)
+	cd $(SYNTH_WORK) && $(SYNTH_FLOW) clean_synth > /dev/null
+	@start=$$(date +%s); \
+	cd $(SYNTH_WORK) && $(SYNTH_FLOW) synth; status=$$?; \
+	echo "synth run time: $$(( $$(date +%s) - start )) s"; [ $$status -eq 0 ]
+	syn/report.py $(SYNTH_WORK)
