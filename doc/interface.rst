@@ -410,7 +410,9 @@ the intake register of the samples concerned.
        time order in lanes 0 up
    * - als_eq to als_frm
      - eq_y1 (2 x 8), eq_y2 (3 x 8), eq_kind, eq_bin, eq_rd, eq_sor, eq_bank
-     - equalized samples and their slot information, ``ALS_FRONT_LAT`` after intake
+     - equalized samples ``y1[n]``, ``y1[n+1]`` and the cycle's track-2 samples in lanes 0 up, with the
+       loop's kind and bin of track-1 bits ``n`` and ``n + 1``, ``ALS_FRONT_LAT`` after intake. als_frm
+       delays the kinds and bins by the five samples of the equalizer delay.
    * - als_frm to als_eq
      - frm_dec1 (2), frm_dec1_vld
      - track-1 early decisions, ``ALS_FRM_DEC_LAT`` after the samples reach als_frm
