@@ -379,7 +379,8 @@ Inputs are numbered ``i = 0..19``. With ``d = -2..2`` the offset of a neighbour 
 where ``L1`` and ``L2`` are the 14-bit pass-1 LLRs. Both inputs of a track are zero for a step that does
 not advance that track, and all four are zero for a padding step and for a neighbour outside the read of
 step ``k`` (before its first step or after its last real step). Every weight, bias and shift of a step is
-taken from the bank that the step's own bank bit names.
+taken from the bank that the step's own bank bit names. This includes the LLR_SHIFT applied to the LLRs of
+its neighbours, which may carry the other bank bit.
 
 Weights, biases and activations are 8-bit signed. Weight ``n`` and bias ``m`` of the bank layout are
 placed as follows, for neuron ``j = 0..7`` of hidden layer ``l = 1..4`` and output ``o = 0, 1``:
