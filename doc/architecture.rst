@@ -368,6 +368,10 @@ step then leaves for pass 2 with its record unchanged and its samples replaced:
    slip2 step:    y1' = 0               y2' = sat8(y2 - n2)
    slip1 step:    y1' = sat8(y1 - n1)   y2' = 0
    padding step:  y1' = 0               y2' = 0
+   first step:    y1' = 0               y2' as for its type
+
+The first step of a read (record flag SOR) keeps ``y1' = 0`` whatever its type, because its ``y1`` is the
+placeholder ``y1[-1] = 0`` and pass 2 must see the same zero that pass 1 used.
 
 Inputs are numbered ``i = 0..19``. With ``d = -2..2`` the offset of a neighbour from step ``k``:
 

@@ -43,6 +43,22 @@ module als_nnp_sva (
     return !p.vld || p.pad;
   endfunction
 
+  function automatic logic has_y1(logic [REC_W-1:0] rec);
+    return (rec[ALS_SR_TYPE_LSB+:2] == ALS_ST_NORMAL || rec[ALS_SR_TYPE_LSB+:2] == ALS_ST_SLIP1) && !rec[ALS_SR_SOR];
+  endfunction
+
+  function automatic logic has_y2(logic [REC_W-1:0] rec);
+    return rec[ALS_SR_TYPE_LSB+:2] == ALS_ST_NORMAL || rec[ALS_SR_TYPE_LSB+:2] == ALS_ST_SLIP2;
+  endfunction
+
+  function automatic logic [ALS_Y_W-1:0] out_y1(int n);
+    return nnp_step_o[n*STEP_W+ALS_SR_Y1_LSB+:ALS_Y_W];
+  endfunction
+
+  function automatic logic [ALS_Y_W-1:0] out_y2(int n);
+    return nnp_step_o[n*STEP_W+ALS_SR_Y2_LSB+:ALS_Y_W];
+  endfunction
+
   always_comb begin
     out_vld = nnp_step_vld_o;
     out_rec[0] = nnp_step_o[0+:REC_W];
@@ -126,6 +142,19 @@ module als_nnp_sva (
   // nothing inside while not busy
   a_idle_empty :
   assert property (!nnp_busy_o |-> idle_empty && arrived == left);
+
+  // no cleaned sample where the step has none
+  a_lane0_y1_zero :
+  assert property (nnp_step_vld_o[0] && !has_y1(out_rec[0]) |-> out_y1(0) == '0);
+
+  a_lane1_y1_zero :
+  assert property (nnp_step_vld_o[1] && !has_y1(out_rec[1]) |-> out_y1(1) == '0);
+
+  a_lane0_y2_zero :
+  assert property (nnp_step_vld_o[0] && !has_y2(out_rec[0]) |-> out_y2(0) == '0);
+
+  a_lane1_y2_zero :
+  assert property (nnp_step_vld_o[1] && !has_y2(out_rec[1]) |-> out_y2(1) == '0);
 
   // known outputs, checked only by a four-state simulator
   a_vld_known :

@@ -139,15 +139,16 @@ module als_nnp_lane (
 
   // cleaned samples
   wire [1:0] kind = step[ALS_SR_TYPE_LSB+:2];
-  wire adv1 = (kind == ALS_ST_NORMAL) || (kind == ALS_ST_SLIP1);
-  wire adv2 = (kind == ALS_ST_NORMAL) || (kind == ALS_ST_SLIP2);
+  // the first step of a read carries a zero placeholder for y1, not a sample
+  wire has_y1 = ((kind == ALS_ST_NORMAL) || (kind == ALS_ST_SLIP1)) && !step[ALS_SR_SOR];
+  wire has_y2 = (kind == ALS_ST_NORMAL) || (kind == ALS_ST_SLIP2);
   wire [ALS_Y_W:0] diff1 = {step[ALS_SR_Y1_LSB+ALS_Y_W-1], step[ALS_SR_Y1_LSB+:ALS_Y_W]} -
       {est[ACT_W-1], est[0+:ACT_W]};
   wire [ALS_Y_W:0] diff2 = {step[ALS_SR_Y2_LSB+ALS_Y_W-1], step[ALS_SR_Y2_LSB+:ALS_Y_W]} -
       {est[2*ACT_W-1], est[ACT_W+:ACT_W]};
-  wire [ALS_Y_W-1:0] clean1 = !adv1 ? 8'h00 : (diff1[ALS_Y_W:ALS_Y_W-1] == 2'b01) ? 8'h7f :
+  wire [ALS_Y_W-1:0] clean1 = !has_y1 ? 8'h00 : (diff1[ALS_Y_W:ALS_Y_W-1] == 2'b01) ? 8'h7f :
       (diff1[ALS_Y_W:ALS_Y_W-1] == 2'b10) ? 8'h80 : diff1[ALS_Y_W-1:0];
-  wire [ALS_Y_W-1:0] clean2 = !adv2 ? 8'h00 : (diff2[ALS_Y_W:ALS_Y_W-1] == 2'b01) ? 8'h7f :
+  wire [ALS_Y_W-1:0] clean2 = !has_y2 ? 8'h00 : (diff2[ALS_Y_W:ALS_Y_W-1] == 2'b01) ? 8'h7f :
       (diff2[ALS_Y_W:ALS_Y_W-1] == 2'b10) ? 8'h80 : diff2[ALS_Y_W-1:0];
 
   assign vld_o  = vld_est;
