@@ -5,18 +5,15 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 row=$(awk -F'\t' -v i="$1" '$1 == i' "$root/dv/mutants/mutants.tsv")
 [ -n "$row" ] || { echo "no row $1" >&2; exit 2; }
-file=$(cut -f3 <<<"$row"); lno=$(cut -f4 <<<"$row"); old=$(cut -f6 <<<"$row"); new=$(cut -f7 <<<"$row")
+file=$(cut -f3 <<<"$row")
 module=$(basename "$file" .v)
 miter=$root/dv/mutants/proofs/${module}_miter.sv
 [ -f "$miter" ] || { echo "no miter for $module" >&2; exit 2; }
 dir=${BUILD:-$root/build}/proofs/$1
 rm -rf "$dir"; mkdir -p "$dir"
 sed "s/^module $module/module gold_$module/" "$root/$file" >"$dir/gold.v"
-line=$(sed -n "${lno}p" "$root/$file")
-[[ "$line" == *"$old"* ]] || { echo "$1 line gone" >&2; exit 2; }
-line=${line/"$old"/"$new"}
-awk -v n="$lno" -v l="$line" 'NR == n {print l; next} {print}' "$root/$file" |
-  sed "s/^module $module/module gate_$module/" >"$dir/gate.v"
+"$root/dv/scripts/mutants.sh" patch "$1" >"$dir/mutant.v" || { echo "$1 line gone" >&2; exit 2; }
+sed "s/^module $module/module gate_$module/" "$dir/mutant.v" >"$dir/gate.v"
 cp "$miter" "$dir/miter.sv"
 cat >"$dir/proof.sby" <<SBY
 [options]

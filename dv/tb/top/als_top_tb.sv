@@ -24,6 +24,7 @@ module als_top_tb;
   localparam int REG_SYNC1 = 'h0018;
   localparam int REG_SYNC2 = 'h001C;
   localparam int REG_SATCNT1 = 'h0040;
+  localparam int REG_SATCNT2 = 'h0044;
   localparam int REG_MISSCNT1 = 'h0048;
   localparam int REG_MISSCNT2 = 'h004C;
   localparam int REG_DROPCNT1 = 'h0050;
@@ -47,6 +48,8 @@ module als_top_tb;
   localparam int STATUS_POLL_CYCLES = 1;
   localparam longint SWAP_WAIT_CYCLES = 24000;
   localparam longint MIN_SKEW_CYCLES = 4;
+  localparam real SAT_GAIN = 56.0;
+  localparam real SAT_DEEP_GAIN = 64.0;
 
   // ports
   logic        clk = 0;
@@ -1017,6 +1020,13 @@ module als_top_tb;
         swap_test = 1;
         note = "three full sectors at -5e-4, swaps in the first data field and in the skew after the second";
       end
+      "sat_counts", "sat_deep": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        als_chan_set(chan, "gain", test_name == "sat_deep" ? SAT_DEEP_GAIN : SAT_GAIN);
+        plan_short_reads(1, 2000, 200);
+        note = "one read truncated after 2000 data bits with the reader gain into the adc limits";
+      end
       "regs": begin
         window_t window;
         als_chan_set(chan, "noiseless", 1.0);
@@ -1245,6 +1255,29 @@ module als_top_tb;
     probe(0, REG_MISSCNT2, 0, 0, 0);
   endtask
 
+  // saturation counters kept by a write to the other counter, cleared by their own
+  task automatic check_sat_clears();
+    int unsigned count1 = 0;
+    int unsigned count2 = 0;
+    int model_error = 0;
+    if ((als_mdl_apb_mask(model, REG_SATCNT1) & 32'hFFFF) != 32'hFFFF ||
+        (als_mdl_apb_mask(model, REG_SATCNT2) & 32'hFFFF) != 32'hFFFF)
+      fail("the model leaves a saturation count open after the read");
+    count1 = als_mdl_apb_read(model, REG_SATCNT1, model_error);
+    count2 = als_mdl_apb_read(model, REG_SATCNT2, model_error);
+    if (count1 == 0 || count2 == 0)
+      fail($sformatf("saturated samples counted by the model: %0d and %0d", count1, count2));
+    probe(0, REG_SATCNT1, 0, 0, count1);
+    probe(0, REG_SATCNT2, 0, 0, count2);
+    probe(1, REG_SATCNT2, 32'h5A5A, 0);
+    probe(0, REG_SATCNT1, 0, 0, count1);
+    probe(0, REG_SATCNT2, 0, 0, 0);
+    probe(1, REG_SATCNT1, 32'h0, 0);
+    probe(0, REG_SATCNT1, 0, 0, 0);
+    probe(0, REG_SATCNT2, 0, 0, 0);
+    note = $sformatf("%s, %0d and %0d saturated samples counted", note, count1, count2);
+  endtask
+
   // stall both sinks from the middle of the first read's delivery to the middle of the third's
   task automatic plan_stall();
     longint from;
@@ -1456,6 +1489,7 @@ module als_top_tb;
     if (test_name == "lms_kd_miss") check_kd_miss();
     if (test_name == "kd_underrun") check_kd_underrun();
     if (test_name == "regs") check_clears();
+    if (test_name == "sat_counts" || test_name == "sat_deep") check_sat_clears();
     conclude(1);
   end
 
