@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
-# mutants.sh draw UNIT COUNT SEED   add COUNT rows for UNIT, half of them on control lines
-# mutants.sh run all|ci|"ID ..."    apply each row to a copy of the tree and run its test
-# mutants.sh scan ID                run every top-level test against one row, to choose its test
-# mutants.sh patch ID               print the mutated file of one row
+# mutants.sh draw UNIT COUNT SEED [KIND]   add COUNT rows for UNIT, half of them on control lines
+# mutants.sh run all|ci|"ID ..."          apply each row to a copy of the tree and run its test
+# mutants.sh scan ID                      top-level tests against one row up to the first that kills it
+# mutants.sh patch ID                     print the mutated file of one row
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
@@ -31,10 +31,11 @@ unit_test() {
 }
 
 draw() {
-  local unit=$1 count=$2 seed=$3 kind want line file text op old new id
-  id=$(grep -c '^M' "$table" || true)
+  local unit=$1 count=$2 seed=$3 only=${4:-} kind want line file text op old new id
+  id=$(sed -n 's/^M\([0-9]*\)\t.*/\1/p' "$table" | sort -n | tail -1)
   for kind in control data; do
     [ "$kind" = control ] && want=$(( (count + 1) / 2 )) || want=$(( count / 2 ))
+    [ -z "$only" ] || { [ "$kind" = "$only" ] && want=$count || want=0; }
     while IFS= read -r line; do
       [ "$want" -gt 0 ] || break
       file=${line%%:*}; rest=${line#*:}; lno=${rest%%:*}; text=${rest#*:}
@@ -205,9 +206,9 @@ scan() {
 }
 
 case ${1:-} in
-  draw) draw "$2" "$3" "$4" ;;
+  draw) draw "$2" "$3" "$4" "${5:-}" ;;
   run) run "${2:-all}" ;;
   scan) scan "$2" ;;
   patch) load_row "$2" && patch_file "$root" ;;
-  *) echo "usage: $0 draw UNIT COUNT SEED | run all|ci|ID | scan ID | patch ID" >&2; exit 2 ;;
+  *) echo "usage: $0 draw UNIT COUNT SEED [control|data] | run all|ci|ID | scan ID | patch ID" >&2; exit 2 ;;
 esac

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # prove.sh ID   unbounded equivalence proof of a surviving mutant against the original module,
-# from a common reset, with the miter of its module in this folder
+# from a common reset, with the miter of its module in this folder, by pdr or by k-induction
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 row=$(awk -F'\t' -v i="$1" '$1 == i' "$root/dv/mutants/mutants.tsv")
@@ -15,12 +15,21 @@ sed "s/^module $module/module gold_$module/" "$root/$file" >"$dir/gold.v"
 "$root/dv/scripts/mutants.sh" patch "$1" >"$dir/mutant.v" || { echo "$1 line gone" >&2; exit 2; }
 sed "s/^module $module/module gate_$module/" "$dir/mutant.v" >"$dir/gate.v"
 cp "$miter" "$dir/miter.sv"
+
+# abc pdr unless the miter asks for k-induction on its own lemmas, as in "// engine: smtbmc yices, depth 3"
+engine="abc pdr"
+depth=""
+if head -1 "$miter" | grep -q '^// engine: '; then
+  engine=$(head -1 "$miter" | sed -e 's|^// engine: ||' -e 's|,.*||')
+  depth=$(head -1 "$miter" | sed -n 's|.*depth \([0-9]*\).*|depth \1|p')
+fi
 cat >"$dir/proof.sby" <<SBY
 [options]
 mode prove
+$depth
 
 [engines]
-abc pdr
+$engine
 
 [script]
 read_slang -I$root/rtl/include gold.v gate.v miter.sv --top ${module}_miter
