@@ -16,13 +16,24 @@ sed "s/^module $module/module gold_$module/" "$root/$file" >"$dir/gold.v"
 sed "s/^module $module/module gate_$module/" "$dir/mutant.v" >"$dir/gate.v"
 cp "$miter" "$dir/miter.sv"
 
-# abc pdr unless the miter asks for k-induction on its own lemmas, as in "// engine: smtbmc yices, depth 3"
+# abc pdr unless the miter names another engine, as in "// engine: smtbmc yices, depth 3" for k-induction
+# on its own lemmas or "// engine: abc dprove"
 engine="abc pdr"
 depth=""
 if head -1 "$miter" | grep -q '^// engine: '; then
   engine=$(head -1 "$miter" | sed -e 's|^// engine: ||' -e 's|,.*||')
   depth=$(head -1 "$miter" | sed -n 's|.*depth \([0-9]*\).*|depth \1|p')
 fi
+# sequential equivalence by abc on the miter's bad output, uninitialized flops free in each copy
+if [ "$engine" = "abc dprove" ]; then
+  yosys -q -l "$dir/yosys.log" -p "read_slang -I$root/rtl/include $dir/gold.v $dir/gate.v $dir/miter.sv \
+    $(ls "$root"/rtl/*/*.v | grep -vx "$root/$file" | tr '\n' ' ') --top ${module}_miter; prep -top ${module}_miter; chformal -remove; flatten; async2sync; dffunmap; \
+    formalff -clk2ff; techmap; opt -fast; setundef -undriven -anyseq; aigmap; write_aiger -zinit $dir/miter.aig"
+  (cd "$dir" && yosys-abc -c "read_aiger miter.aig; print_stats; dprove -v") | tee "$dir/abc.log"
+  grep -q '^Networks are equivalent' "$dir/abc.log"
+  exit
+fi
+
 cat >"$dir/proof.sby" <<SBY
 [options]
 mode prove
