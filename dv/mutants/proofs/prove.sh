@@ -10,6 +10,7 @@ module=$(basename "$file" .v)
 miter=$root/dv/mutants/proofs/${module}_miter.sv
 [ -f "$miter" ] || { echo "no miter for $module" >&2; exit 2; }
 dir=${BUILD:-$root/build}/proofs/$1
+[[ $dir = /* ]] || dir=$PWD/$dir
 rm -rf "$dir"; mkdir -p "$dir"
 sed "s/^module $module/module gold_$module/" "$root/$file" >"$dir/gold.v"
 "$root/dv/scripts/mutants.sh" patch "$1" >"$dir/mutant.v" || { echo "$1 line gone" >&2; exit 2; }
