@@ -31,7 +31,7 @@ module als_eq_te_miter (
     end
   end
 
-  wire sor = rd && !rd_prev;
+  wire       sor = rd && !rd_prev;
 
   wire       valid_gold;
   wire       valid_gate;

@@ -1,12 +1,12 @@
 // engine: abc dprove
 module als_itr_ted_miter (
-    input wire        clk,
-    input wire        rst_in,
-    output wire       bad,
-    input wire [23:0] r2,
-    input wire [ 1:0] count,
-    input wire        sor,
-    input wire [23:0] preeq
+    input  wire        clk,
+    input  wire        rst_in,
+    output wire        bad,
+    input  wire [23:0] r2,
+    input  wire [ 1:0] count,
+    input  wire        sor,
+    input  wire [23:0] preeq
 );
 
   // both copies leave reset together in the first cycle
