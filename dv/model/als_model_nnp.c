@@ -257,7 +257,7 @@ static void stream_eval(nn_stream_t *s, int k)
     for (d = -NN_WINDOW; d <= NN_WINDOW; d++)
         neighbour(s, k, k + d, llr_shift, &x[2 + d], &x[7 + d], &x[12 + d], &x[17 + d]);
     als_mdl_nn_eval(bank, x, est);
-    if (type == TYPE_NORMAL || type == TYPE_SLIP1)
+    if ((type == TYPE_NORMAL || type == TYPE_SLIP1) && !REC_FIRST(p->rec))
         y1 = sat8(p->y1 - est[0]);
     if (type == TYPE_NORMAL || type == TYPE_SLIP2)
         y2 = sat8(p->y2 - est[1]);

@@ -415,7 +415,7 @@ static void second_pass(const struct als_twin_config *cfg, struct als_twin_read 
       }
     }
     als_twin_nn_eval(&cfg->nn, x, est);
-    st->clean1 = st->type == ALS_TWIN_SLIP2 ? 0.0 : st->y1 - est[0];
+    st->clean1 = st->type == ALS_TWIN_SLIP2 || i == 0 ? 0.0 : st->y1 - est[0];
     st->clean2 = st->type == ALS_TWIN_SLIP1 ? 0.0 : st->y2 - est[1];
     copy.steps[i] = *st;
     copy.steps[i].y1 = st->clean1;

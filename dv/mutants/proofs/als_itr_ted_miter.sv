@@ -1,16 +1,18 @@
+// engine: abc dprove
 module als_itr_ted_miter (
-    input wire        clk,
-    input wire        rst_n,
-    input wire [23:0] r2,
-    input wire [ 1:0] count,
-    input wire        sor,
-    input wire [23:0] preeq
+    input  wire        clk,
+    input  wire        rst_in,
+    output wire        bad,
+    input  wire [23:0] r2,
+    input  wire [ 1:0] count,
+    input  wire        sor,
+    input  wire [23:0] preeq
 );
 
   // both copies leave reset together in the first cycle
   reg init = 1'b1;
   always @(posedge clk) init <= 1'b0;
-  always @* if (init) assume (!rst_n);
+  wire rst_n = rst_in && !init;
 
   wire [10:0] ted_gold;
   wire [10:0] ted_gate;
@@ -35,6 +37,6 @@ module als_itr_ted_miter (
       .itr_ted_acq_s10_o(ted_gate)
   );
 
-  always @* if (!init) assert (ted_gold == ted_gate);
+  assign bad = !init && ted_gold != ted_gate;
 
 endmodule

@@ -1,29 +1,47 @@
 #!/usr/bin/env bash
 # prove.sh ID   unbounded equivalence proof of a surviving mutant against the original module,
-# from a common reset, with the miter of its module in this folder
+# from a common reset, with the miter of its module in this folder, by pdr or by k-induction
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 row=$(awk -F'\t' -v i="$1" '$1 == i' "$root/dv/mutants/mutants.tsv")
 [ -n "$row" ] || { echo "no row $1" >&2; exit 2; }
-file=$(cut -f3 <<<"$row"); lno=$(cut -f4 <<<"$row"); old=$(cut -f6 <<<"$row"); new=$(cut -f7 <<<"$row")
+file=$(cut -f3 <<<"$row")
 module=$(basename "$file" .v)
 miter=$root/dv/mutants/proofs/${module}_miter.sv
 [ -f "$miter" ] || { echo "no miter for $module" >&2; exit 2; }
 dir=${BUILD:-$root/build}/proofs/$1
+[[ $dir = /* ]] || dir=$PWD/$dir
 rm -rf "$dir"; mkdir -p "$dir"
 sed "s/^module $module/module gold_$module/" "$root/$file" >"$dir/gold.v"
-line=$(sed -n "${lno}p" "$root/$file")
-[[ "$line" == *"$old"* ]] || { echo "$1 line gone" >&2; exit 2; }
-line=${line/"$old"/"$new"}
-awk -v n="$lno" -v l="$line" 'NR == n {print l; next} {print}' "$root/$file" |
-  sed "s/^module $module/module gate_$module/" >"$dir/gate.v"
+"$root/dv/scripts/mutants.sh" patch "$1" >"$dir/mutant.v" || { echo "$1 line gone" >&2; exit 2; }
+sed "s/^module $module/module gate_$module/" "$dir/mutant.v" >"$dir/gate.v"
 cp "$miter" "$dir/miter.sv"
+
+# abc pdr unless the miter names another engine, as in "// engine: smtbmc yices, depth 3" for k-induction
+# on its own lemmas or "// engine: abc dprove"
+engine="abc pdr"
+depth=""
+if head -1 "$miter" | grep -q '^// engine: '; then
+  engine=$(head -1 "$miter" | sed -e 's|^// engine: ||' -e 's|,.*||')
+  depth=$(head -1 "$miter" | sed -n 's|.*depth \([0-9]*\).*|depth \1|p')
+fi
+# sequential equivalence by abc on the miter's bad output, uninitialized flops free in each copy
+if [ "$engine" = "abc dprove" ]; then
+  yosys -q -l "$dir/yosys.log" -p "read_slang -I$root/rtl/include $dir/gold.v $dir/gate.v $dir/miter.sv \
+    $(ls "$root"/rtl/*/*.v | grep -vx "$root/$file" | tr '\n' ' ') --top ${module}_miter; prep -top ${module}_miter; chformal -remove; flatten; async2sync; dffunmap; \
+    formalff -clk2ff; techmap; opt -fast; setundef -undriven -anyseq; aigmap; write_aiger -zinit $dir/miter.aig"
+  (cd "$dir" && yosys-abc -c "read_aiger miter.aig; print_stats; dprove -v") | tee "$dir/abc.log"
+  grep -q '^Networks are equivalent' "$dir/abc.log"
+  exit
+fi
+
 cat >"$dir/proof.sby" <<SBY
 [options]
 mode prove
+$depth
 
 [engines]
-abc pdr
+$engine
 
 [script]
 read_slang -I$root/rtl/include gold.v gate.v miter.sv --top ${module}_miter

@@ -132,7 +132,8 @@ static void stream_test(void)
     als_mdl_nn_stream(bank, 16, rec, y1, y2, l1, l2, out);
     for (k = 0; k < 16; k++) {
         int type = (int)(rec[k] & 3u);
-        int e1 = (type == 0 || type == 2) ? y1[k] : 0;
+        int first = k == 0 || k == 8;
+        int e1 = (type == 0 || type == 2) && !first ? y1[k] : 0;
         int e2 = (type == 0 || type == 1) ? y2[k] : 0;
         if (out[k] != cleaned(rec[k], e1, e2))
             errors++;
@@ -174,8 +175,7 @@ static void stream_test(void)
     x[17] = 11;
     x[19] = -114;
     als_mdl_nn_eval(&bank[1], x, est);
-    check(out[8] == cleaned(rec[8], y1[8] - est[0], y2[8] - est[1]),
-          "first step of a read");
+    check(out[8] == cleaned(rec[8], 0, y2[8] - est[1]), "first step of a read");
     check(est[0] != 0 && est[1] != 0, "estimates of the random bank are not zero");
 
     /* release: by the arrival of step k + 2, or by an empty slot once the places ahead hold padding */
