@@ -518,7 +518,7 @@ Second pass
 Pass 2 is a second instance of the detector pass with the same arithmetic, window schedule and target,
 fed with the cleaned steps. Every step leaves it exactly once and in order, padding and look-ahead
 included, and als_out takes its LLRs. A bank's draining ends when the first step carrying the other bank
-has left pass 2.
+has left pass 2, or when the pipeline is empty, as the register section gives.
 
 Output (als_out)
 ----------------
@@ -643,8 +643,10 @@ output path is fixed by als_out.
 The rest of the latency is held in als_out. At +5x10^-4 the step stream runs at 2.001 steps per cycle
 against the two a pass takes, so the step FIFO fills by about one step per 1,000 cycles. The 320 surplus
 steps of the read-length limit take 160 cycles. The pipeline leaves 173 cycles at the default latency, so
-the limit is met with 13 cycles to spare. The read gate must then stay low for at least 200 cycles, so
-the backlog drains.
+the limit is met with 13 cycles to spare. Between reads the backlog, the closing and tail steps and up to
+95 padding steps of the last window must drain before the next read's first step is issued, so after a read
+at the limit the read gate must stay low for at least 210 cycles. A shorter gap leaves the next read
+starting behind, and the delays add up from read to read.
 
 Errors, limits and reset
 ------------------------

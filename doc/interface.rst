@@ -184,7 +184,7 @@ write one to set.
      - LATENCY
      - RW
      - 590
-     - [9:0] fixed latency in cycles
+     - [9:0] fixed latency in cycles, at most 600, because the output buffers hold the beats of that latency only
    * - 0x0014
      - FRAME
      - RW
@@ -383,7 +383,7 @@ the LLRs after a pass; the samples stay in the alignment FIFOs.
    * - 30:19
      - time stamp, the intake cycle of the step's track-1 lane modulo 4096
    * - 38:31
-     - y1 sample used by the step, y1[k-1] (zero on the first step of a read)
+     - y1 sample used by the step, v1[k-1] = y1[k+4] of the architecture manual (zero on the first step of a read)
    * - 46:39
      - y2 sample
 

@@ -115,7 +115,7 @@ void als_nnp_clean(const als_csr_t *r, const als_det_out_t *steps, long count, l
             if (k + d >= 0 && k + d < count && k + d <= last_real)
                 nn_inputs(&steps[k + d], nn.shifts & 15, d, x);
         als_mdl_nn_eval(&nn, x, est);
-        if (type != ALS_ST_SLIP2)
+        if (type != ALS_ST_SLIP2 && !(o->lo >> SR_SOR & 1))
             y1 = (int)als_sat(rec_y1(o) - est[0], 8);
         if (type != ALS_ST_SLIP1)
             y2 = (int)als_sat(rec_y2(o) - est[1], 8);

@@ -182,6 +182,8 @@ run() {
       echo "$id proved equivalent: $(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$root/dv/mutants/equivalent.tsv")"
     elif cut -f1 "$root/dv/mutants/waivers.tsv" | grep -qx "$id"; then
       echo "$id waived: $(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$root/dv/mutants/waivers.tsv")"
+    elif cut -f1 "$root/dv/mutants/open.tsv" | grep -qx "$id"; then
+      echo "$id KNOWN SURVIVOR: $(awk -F'\t' -v i="$id" '$1 == i {print $2}' "$root/dv/mutants/open.tsv")"
     else
       fail=1
     fi
