@@ -3,9 +3,11 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan. A second
 reading of the plan added five cases (N1 to N5). The double-precision twin of the algorithm found N6 and
-N7, and the top-level testbench found N8. Each row gives the failing case, its severity, the fix now
+N7, and the top-level testbench found N8. The noise predictor, the second pass, the step pairing through
+the equalizer delay, the clamped loop word and the shorter detector schedule were reviewed in the same way
+before they were merged, which gave V1 to V7. Each row gives the failing case, its severity, the fix now
 in the architecture manual, and the test or run that covers it. A test named here as planned has not been
-written yet.
+written yet, and a row whose fix is open is listed in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -138,12 +140,13 @@ written yet.
      - The step former takes each step's kind and phase bin from the track-1 lane at the FIR input, but the
        equalized samples decide bits written five samples earlier, so for five steps after each slip the
        detector pairs the bits one track-2 bit apart in its cross-track terms.
-     - minor
+     - serious
      - Each step takes its kind and bin from the loop decision of its own track-1 bit, five bits after
        the loop made it, and its track-2 sample from a queue in emission order.
      - ``slip_pairing_pos`` and ``slip_pairing_neg`` top-level tests (zero noise at +/-5x10^-4 with
        cross taps of half the own main tap into y1, 37 slips, one in mid-window and one on a sector's last
-       bit, hard decisions equal the written bits)
+       bit, hard decisions equal the written bits). Run on the design before the fix, the same tests gave
+       no bit errors either, so the cost of the fault was not shown at zero noise.
    * - N7
      - The Mueller-Muller detectors used bare sign decisions, which give a mean of minus the second target
        tap per sample, so the track-2 loop never locked with the fitted target.
@@ -157,3 +160,55 @@ written yet.
      - Each read closes with a track-1 slip step that carries the last y1 sample and adds a bit that is not
        delivered.
      - ``backpressure`` and ``reset_traffic`` top-level tests; truncated-read check of ``test-model``
+   * - V1
+     - A track-1 slip on bit 101 of a read leaves bit 96 without its track-2 sample ``y2[E(96)+5]`` in the
+       cycle that forms bits 95 and 96, because that sample is emitted only with bit 102 in the next cycle.
+       Formed in that cycle, the queue would underflow and every later step would take its sample one place
+       early.
+     - serious
+     - The track-1 side of the step former waits one cycle, so the sample is queued before its step is
+       formed. Stamps are unchanged.
+     - framing checker (a step lacks its track-2 sample only at a read's end, the queue never overflows);
+       ``slip_pairing_neg`` top-level test (37 track-1 slips, bit-exact)
+   * - V2
+     - Reads at the read-length limit separated by 200 cycles. The backlog of 320 surplus steps, the closing
+       step and up to 95 padding steps of the last window need 208 cycles to drain, so each read starts
+       about 7 cycles behind the previous one, its last beats turn late from the third read on, and the
+       fifteenth overruns the step FIFO.
+     - serious
+     - After a read at the limit the read gate must stay low for at least 210 cycles.
+     - ``reads_limit`` top-level test covers one read at the limit followed by short reads; back-to-back
+       reads at the limit are not tested yet
+   * - V3
+     - A step FIFO overrun in a cycle that forms three steps drops the third. The read then ends at that
+       cycle, so the closing step carries the sample of the dropped step's bit. The truncated sector's last
+       received bit, which was in the dropped step, never gets tlast, and the bit before it is decided on
+       the wrong sample.
+     - serious
+     - open: the read must end before the overrunning cycle, with every step of that cycle dropped
+     - no test; a read past the limit is not written yet
+   * - V4
+     - The first step of a read carries the placeholder ``y1[-1] = 0``, which the noise predictor turned into
+       ``-n1``, so pass 2 saw a made-up sample where pass 1 used zero.
+     - minor
+     - The first step of a read keeps ``y1' = 0`` in the noise predictor, as a slip2 step does.
+     - noise predictor checker (no y1' on a step without a y1 sample); ``test-nnp`` (short reads, first steps
+       of every read)
+   * - V5
+     - The second-pass text ended draining only when a step of the other bank left pass 2, so a swap between
+       reads right after reset left bank 0 draining until the next read and refused every write to it.
+     - minor
+     - Draining also ends when the pipeline is empty, as in the register section.
+     - ``swap_skew`` top-level test (swaps between reads in its set-up)
+   * - V6
+     - One draft of the predictor's release rule released steps after the last real step out of order and
+       up to three in a cycle.
+     - minor
+     - Only the window rule remains, with one move per slot.
+     - ``test-nnp`` (order, exactly-once and depth checks on every step)
+   * - V7
+     - A LATENCY above about 673 leaves more than 256 beats waiting per track, so beats are dropped with the
+       sink ready.
+     - minor
+     - The LATENCY field is specified up to 600, the requirements' bound.
+     - none; values above 600 are outside the specification
