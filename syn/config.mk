@@ -30,9 +30,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 
-# The top-level units keep their own hierarchy so that cells and area can be reported per unit.
-# Units not yet instantiated in als_top are left out.
+# per-unit paths and register counts for syn/report.sh
 export ALS_UNITS = u_eq u_itr u_frm u_det1 u_det2 u_nnp u_out u_csr
-ALS_BUILT := $(foreach unit,$(ALS_UNITS),$(if $(shell grep -w '$(unit)' $(ALS_ROOT)/rtl/top/als_top.v),$(unit)))
-export SYNTH_KEEP_MODULES := $(foreach unit,$(ALS_BUILT),$(shell echo $(unit) | sed 's/^u_/als_/; s/[0-9]*$$//')$$als_top.$(unit))
 export POST_SYNTH_TCL = $(ALS_ROOT)/syn/paths.tcl

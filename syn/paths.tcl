@@ -3,7 +3,7 @@ set file [open $report w]
 puts $file "worst_slack [sta::worst_slack -max]"
 puts $file "total_negative_slack [sta::total_negative_slack -max]"
 
-# cells and footprint area per unit
+# named cells and footprint area per unit, unnamed logic under top
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 array set unit_cells {}

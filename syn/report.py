@@ -127,7 +127,7 @@ def main():
     if len(sys.argv) != 2:
         fail("usage: report.py SYNTH_WORK")
     base = Path(sys.argv[1]) / "reports" / "asap7" / "als_top" / "base"
-    cells, area, modules = parse_stat(base / "synth_stat.txt")
+    cells, area, _ = parse_stat(base / "synth_stat.txt")
     summary, areas, units = parse_paths(base / "synth_paths.rpt")
 
     print(f"cells {cells}")
@@ -135,17 +135,11 @@ def main():
     print(f"worst setup slack {summary['worst_slack']:.1f} ps")
     print(f"total negative slack {summary['total_negative_slack']:.1f} ps")
 
-    unit_area = {}
-    for module, value in modules.items():
-        match = re.match(r"^\S+\$als_top\.(u_\w+)$", module)
-        if match:
-            unit_area[match.group(1)] = value
-    if not unit_area:
-        fail("no unit areas, the units were not kept as modules")
-    print("largest units (cells, area um2)")
-    for unit, value in sorted(unit_area.items(), key=lambda item: -item[1]):
-        count = areas[unit][0] if unit in areas else 0
-        print(f"  {unit:<8} {count:>8} {value:>12.1f}")
+    # The netlist is flat, so only named cells (registers and macros) can be placed in a unit.
+    print("largest units by named cells (registers and macros), footprint um2")
+    for unit, (count, footprint) in sorted(areas.items(), key=lambda item: -item[1][1]):
+        label = "unnamed" if unit == "top" else unit
+        print(f"  {label:<10} {count:>8} {footprint:>12.1f}")
 
     print("worst paths by endpoint unit")
     for unit in UNITS + ["all"]:
