@@ -142,6 +142,15 @@ def quantize(nat, llr_shift):
     return layers, shifts
 
 
+def dequantize(layers, shifts):
+    """Float weights that the bank represents exactly, so that the twin runs the fixed-point network."""
+    s1, sh, so = shifts >> 4 & 15, shifts >> 8 & 15, shifts >> 12 & 15
+    nat = [[layers[0][0] / (32.0 * 2 ** s1), layers[0][1] / 32.0]]
+    nat += [[w * 127 / (32.0 * 2 ** sh), b / 32.0] for w, b in layers[1:LAYERS]]
+    nat.append([layers[LAYERS][0] * 127 / 2.0 ** so, layers[LAYERS][1].astype(float)])
+    return nat
+
+
 TABLE = np.array([int(np.sign(v) * np.floor(abs(v) + 0.5)) for v in 127 * np.tanh(np.arange(-16, 18) / 4.0)])
 
 
@@ -279,6 +288,11 @@ def main():
     layers = finetune(layers, shifts, x, y, mask, args.tune_epochs, rng, list(OWN_INPUTS))
     print("after fine-tuning:             %.3f %.3f" % tuple(residual(quantized_forward(layers, shifts, xv), yv, maskv)))
     print("llr shift %d, shift word %04x" % (llr_shift, shifts))
+
+    # the twin takes the tuned bank's own weights rather than the float ones, which drift during tuning
+    nat = dequantize(layers, shifts)
+    _, float_v = forward(nat, xv.astype(float), 1.0)
+    print("twin on the tuned weights:     %.3f %.3f" % tuple(residual(float_v, yv, maskv)))
 
     write_bank(os.path.join(CASES, "nnp_bank.txt"), layers, shifts, command)
     write_float(os.path.join(CASES, "nnp_float.txt"), nat, llr_shift, command)
