@@ -145,6 +145,12 @@ run_one() {
   [ "$at" = "$lno" ] || echo "$id moved from line $lno to $at"
   prepare "$dir"
   bench=$(bench_of "$test") || { echo "$id has an unknown test $test"; return 0; }
+  # a test that fails on the product proves nothing about the fault
+  if [[ $test == test-top:* ]] &&
+    grep -qx "top ${test#test-top:}" <(sed -e 's/[[:space:]]*#.*$//' "$root/dv/tests/known_failures.txt"); then
+    echo "$id names ${test#test-top:}, a known failure, so it cannot be killed by it"
+    return 0
+  fi
   if ! build_copy "$dir" "$bench"; then
     echo "$id build-error: $(grep -m1 -E '%Error|%Warning|error:' "$dir/build.log" || echo 'see build.log')"
     return 0
