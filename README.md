@@ -80,7 +80,7 @@ timing-error word and pass-1 step with the bit-exact model.
 | timing loop | 252,000 intake cycles, 496,162 samples per reader, 546 track-2 and 458 track-1 slips, 0 mismatches, 1 known failure | `make test-itr` |
 | reference model self-test | 1,605 checks, 1 known failure | `make test-model` |
 | channel self-test | 14 of 14 checks | `make test-chan` |
-| mutants | CI_MUTANTS | `make mutants-ci` |
+| mutants, deliberate test bugs applied to copies | 30 rows: 22 killed, 4 proved equivalent (M17, M18, M23, M30), 2 waived with reasons (M4, M27), 2 open survivors (M21, M22) | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of the design without the noise predictor and pass 2 | 876,660 cells, 118,068 um2, worst setup slack +135.5 ps at the slow corner before placement, 2 h 10 min | the flow of `make synth`, started by hand |
 | full `.ci/run` on a clean clone with an empty HOME | CI_TIME | `.ci/run` |
 
