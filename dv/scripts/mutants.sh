@@ -102,6 +102,11 @@ EOF
   chmod +x "$dir/build/verilator"
 }
 
+# a top-level test listed as a known failure, which fails on the product too
+known_top_failure() {
+  grep -qx "top $1" <(sed -e 's/[[:space:]]*#.*$//' "$root/dv/tests/known_failures.txt")
+}
+
 bench_of() {
   case $1 in
     test-top*) echo build/top/obj/Vals_top_tb ;;
@@ -146,9 +151,8 @@ run_one() {
   prepare "$dir"
   bench=$(bench_of "$test") || { echo "$id has an unknown test $test"; return 0; }
   # a test that fails on the product proves nothing about the fault
-  if [[ $test == test-top:* ]] &&
-    grep -qx "top ${test#test-top:}" <(sed -e 's/[[:space:]]*#.*$//' "$root/dv/tests/known_failures.txt"); then
-    echo "$id names ${test#test-top:}, a known failure, so it cannot be killed by it"
+  if [[ $test == test-top:* ]] && known_top_failure "${test#test-top:}"; then
+    echo "$id names ${test#test-top:}, a known failure, which proves nothing about the fault"
     return 0
   fi
   if ! build_copy "$dir" "$bench"; then
@@ -206,7 +210,7 @@ scan() {
   prepare "$dir"
   build_copy "$dir" build/top/obj/Vals_top_tb || { echo "$id build-error"; return 1; }
   while read -r name seed budget rest; do
-    grep -qx "top $name" <(sed -e 's/[[:space:]]*#.*$//' "$root/dv/tests/known_failures.txt") && continue
+    known_top_failure "$name" && continue
     outcome=$(test_copy "$dir" "test-top:$name" "$dir/$name.out")
     echo "$id $name $outcome $(grep -ho 'time=[0-9]*s' "$dir/$name.out")"
     [ "$outcome" != killed ] || break
