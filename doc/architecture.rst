@@ -567,6 +567,14 @@ between reads and otherwise in a gap between the data fields of both tracks, so 
 mixes banks. The old bank drains until the first step carrying the new bank has left the last pass, or
 until the pipeline is empty, and is then free.
 
+The capture SRAM sits on the issued steps of als_frm. The steps are registered on entry, the capture
+state and step count are updated from both lanes in the next cycle, and the resulting writes are
+registered once more before they reach the two 2,048 x 39 macros, which is why the capture is done
+three cycles after the issue of its last step. Because a cycle's two steps are consecutive and step ``i``
+goes to macro ``i mod 2``, each macro takes at most one write a cycle, and the lane that feeds a macro
+follows the parity of the count. APB reads use the same single port. They are issued in the setup cycle
+and only while the capture is done, when no write can be pending, so the two never meet.
+
 Memories
 --------
 
@@ -673,7 +681,7 @@ Errors, limits and reset
      - the rest of the sector's known bits are invalid, sticky underrun bit
    * - reader sample absent during a read
      - replaced by zero, sticky gap bit
-   * - APB access to an unmapped address, a write to a bank in use, a capture read while capturing
+   * - APB access to an unmapped address, a write to a bank in use, a capture read before a capture is done
      - PSLVERR; a write has no effect and a read returns zero
 
 Reset clears every control register, bank and status bit, empties every FIFO and buffer, and drops any

@@ -166,7 +166,7 @@ write one to set.
      - RW, W1S
      - 0
      - [0] LMS_EN, [1] LMS_KD (1 known-data, 0 decision-directed), [2] SWAP (W1S, reads 1 while a swap is
-       pending), [3] CAP_ARM (W1S, reads 1 while armed or capturing)
+       pending), [3] CAP_ARM (W1S, reads as CAP_BUSY)
    * - 0x0008
      - STATUS
      - RO
@@ -258,8 +258,8 @@ write one to set.
    * - 0x8000 to 0xFFFF
      - CAPTURE
      - RO
-     - 
-     - capture SRAM, step ``i`` at 0x8000 + 8i (bits 31:0) and 0x8004 + 8i (bits 38:32)
+     - not reset
+     - capture SRAM, step ``i`` at 0x8000 + 8i (bits 31:0) and 0x8004 + 8i (bits 38:32), rules below
 
 LOOP resets to 0x004B295D (ACQ_KP 13, ACQ_KI 5, TRK_KP 9, TRK_KI 2, ACQ_LEN 75) and PREEQ to
 0x00004000 (P0 0, P1 64, P2 0). The configuration registers must not change during a read or while its
@@ -289,6 +289,63 @@ Bank layout
 
 Every other offset in a bank window is unmapped. A write of a coefficient sets the top ten bits of its
 LMS accumulator and clears the eight fraction bits.
+
+Capture
+~~~~~~~
+
+The capture SRAM records 4,096 consecutive issued steps (``frm_step``) for firmware training. The capture
+is idle after reset, then armed, filling and done. Steps are taken in issue order, lane 0 before lane 1 of
+the same cycle, and every step type is recorded, slip, closing and padding steps included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - rule
+   * - CTRL write with CAP_ARM set, completing in cycle ``q``, capture idle or done
+     - the capture is armed from cycle ``q + 1``, CAP_DONE clears, and the old records can no longer be
+       read
+   * - while armed, a step issued in cycle ``q`` or later with its track-1 data-bit-0 flag set (step
+       record bit 10)
+     - the step is capture step 0 and the capture is filling
+   * - while filling, any step
+     - the step is the next capture step, up to step 4,095
+   * - while armed or filling, a step with the start-of-read flag (step record bit 7)
+     - the step is not recorded and the capture is armed again, so step 0 is the next track-1 data bit 0
+   * - step 4,095 issued in cycle ``r``
+     - the capture is done from cycle ``r + 3``
+
+Arming in the middle of a data field therefore starts the capture at data bit 0 of the next sector. A
+capture holds the steps of one read only, because stamps and loop state do not carry over from one read to
+the next. A read that ends fewer than 4,096 steps after its first data bit 0 leaves the capture armed for the
+next read, and the records of the short read are overwritten.
+
+Step ``i`` is stored in macro ``i mod 2`` at word ``i / 2`` (rounded down), so the two steps of one cycle,
+which are consecutive, always go to different macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - CTRL.CAP_ARM, STATUS.CAP_BUSY
+     - STATUS.CAP_DONE
+     - capture window read
+   * - idle (after reset)
+     - 0
+     - 0
+     - PSLVERR
+   * - armed, filling, or done until cycle ``r + 3``
+     - 1
+     - 0
+     - PSLVERR
+   * - done
+     - 0
+     - 1
+     - record data
+
+A read of the capture window returns data only if CAP_DONE is 1 in the read's setup cycle. Otherwise it
+gets PSLVERR and reads zero. The SRAM contents are not reset, so no capture word can be read after reset
+until a capture is done. Bits 31:7 of the word at 0x8004 + 8i read as zero.
 
 Capture record
 ~~~~~~~~~~~~~~
@@ -320,9 +377,11 @@ APB timing and errors
 
 Every access takes exactly one wait state, so PREADY is high in the second cycle of the access phase. Read
 data and PSLVERR are sampled in the first cycle of the access phase and registered, and a write takes
-effect in the second. PSLVERR is
-returned for an unmapped address, a write with any of ``pstrb_i`` low, a write to a bank that is active
-or draining, a write to the capture window, and a capture read while capturing. Partial writes are refused
+effect in the second. The capture SRAM is read in the setup cycle instead, because its macros return a
+word one cycle after its address, so ``paddr_i`` must be valid in the setup cycle, as APB4 requires.
+PSLVERR is returned for an unmapped address, a write with any of ``pstrb_i`` low, a write to a bank that
+is active or draining, a write to the capture window, and a capture read whose setup cycle finds CAP_DONE
+at 0. Partial writes are refused
 rather than merged because every register and bank word has fields that a byte lane would split. A write with an error has no effect, and a read with an error
 returns zero.
 
@@ -342,10 +401,12 @@ Where requests meet
      - the write completes and the swap is applied at the next cycle at which its rule holds
    * - SWAP written while a swap is pending
      - no effect; one swap is pending at most
-   * - CAP_ARM written while armed or capturing
-     - no effect
-   * - APB read of the capture window while capturing
-     - PSLVERR, reads zero
+   * - CAP_ARM written while armed or filling, or in the two cycles after step 4,095 is issued
+     - no effect on the capture
+   * - CAP_ARM written while done
+     - a new capture is armed and the old records can no longer be read
+   * - APB read of the capture window and a capture write
+     - cannot meet, because a read is refused unless the capture is done
    * - W1C of a sticky bit in the cycle its event recurs
      - the bit stays set
    * - WC of a counter in the cycle it counts
