@@ -66,6 +66,10 @@ module als_csr (
     input wire [1:0] det2_vld_i,
     input wire [1:0] det2_bank_i,
 
+    // issued steps for the capture
+    input wire [ 1:0] frm_step_vld_i,
+    input wire [93:0] frm_step_i,
+
     // events
     input wire [1:0] eq_sat1_i,
     input wire [1:0] eq_sat2_i,
@@ -199,8 +203,31 @@ module als_csr (
   wire [9:0] nn_index_s0 = wgt_hit_s0 ? wgt_idx_s0 : (bias_idx_s0 + ALS_NN_W_NUM[9:0]);
   wire [9:0] nn_addr_s0 = addr_bank_s0 ? (nn_index_s0 + NN_NUM[9:0]) : nn_index_s0;
   wire shift_hit_s0 = in_bank_s0 && (bank_off_s0 == 12'hB00);
+  wire cap_hit_s0 = addr_s0[15];
   wire bank_hit_s0 = coef_hit_s0 || own_hit_s0 || cross_hit_s0 || wgt_hit_s0 || bias_hit_s0 ||
       shift_hit_s0;
+
+  // capture sram
+  wire cap_arm = wr_done_s0 && (addr_s0 == A_CTRL) && pwdata_i[3];
+  wire cap_setup = psel_i && !penable_i && !pwrite_i && cap_hit_s0;
+  wire cap_rd_ok;
+  wire [31:0] cap_rdata;
+  wire cap_busy;
+  wire cap_done;
+
+  als_csr_cap u_cap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .frm_step_vld_i(frm_step_vld_i),
+      .frm_step_i    (frm_step_i),
+      .arm_i         (cap_arm),
+      .rd_setup_i    (cap_setup),
+      .rd_addr_i     (paddr_i[14:2]),
+      .rd_ok_o       (cap_rd_ok),
+      .rd_data_o     (cap_rdata),
+      .busy_o        (cap_busy),
+      .done_o        (cap_done)
+  );
 
   reg reg_hit_s0;
   reg [31:0] reg_rdata_s0;
@@ -218,14 +245,15 @@ module als_csr (
     reg_rdata_s0 = 32'd0;
     case (addr_s0)
       A_ID: reg_rdata_s0 = ID_VALUE;
-      A_CTRL: reg_rdata_s0 = {28'd0, 1'b0, swap_pend_q, lms_kd_q, lms_en_q};
+      A_CTRL: reg_rdata_s0 = {28'd0, cap_busy, swap_pend_q, lms_kd_q, lms_en_q};
       A_STATUS:
       reg_rdata_s0 = {
         16'd0,
         2'd0,
         frm_fs2_i,
         frm_fs1_i,
-        2'd0,
+        cap_done,
+        cap_busy,
         bank1_state,
         bank0_state,
         swap_pend_q,
@@ -280,16 +308,26 @@ module als_csr (
   // error and read data, first access cycle
   // a write with any strobe low is refused, because every word has fields that a byte lane would split
   wire partial_s0 = pwrite_i && (pstrb_i != 4'hF);
-  wire err_s0 = !(reg_hit_s0 || bank_hit_s0) || (pwrite_i && bank_hit_s0 && !bank_free_s0) ||
-      partial_s0;
+  // a capture read is decided by the setup cycle, in which the macro was read
+  wire cap_err_s0 = cap_hit_s0 && (pwrite_i || !cap_rd_ok);
+  wire err_s0 = !(reg_hit_s0 || bank_hit_s0 || cap_hit_s0) ||
+      (pwrite_i && bank_hit_s0 && !bank_free_s0) || cap_err_s0 || partial_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdata_s1 <= 32'd0;
       err_s1   <= 1'b0;
     end else if (first_s0) begin
-      err_s1   <= err_s0;
-      rdata_s1 <= (err_s0 || pwrite_i) ? 32'd0 : (bank_hit_s0 ? bank_rdata_s0 : reg_rdata_s0);
+      err_s1 <= err_s0;
+      if (err_s0 || pwrite_i) begin
+        rdata_s1 <= 32'd0;
+      end else if (cap_hit_s0) begin
+        rdata_s1 <= cap_rdata;
+      end else if (bank_hit_s0) begin
+        rdata_s1 <= bank_rdata_s0;
+      end else begin
+        rdata_s1 <= reg_rdata_s0;
+      end
     end
   end
 

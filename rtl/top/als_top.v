@@ -228,6 +228,8 @@ module als_top (
       .out_busy_i      (out_busy),
       .det2_vld_i      (det2_vld),
       .det2_bank_i     ({det2_rec[ALS_SR_CTL_W+ALS_SR_BANK], det2_rec[ALS_SR_BANK]}),
+      .frm_step_vld_i  (frm_step_vld),
+      .frm_step_i      (frm_step),
       .eq_sat1_i       (eq_sat1),
       .eq_sat2_i       (eq_sat2),
       .eq_gap_i        (eq_gap),
