@@ -32,8 +32,9 @@ include dv/tb/det/det.mk
 include dv/tb/itr/itr.mk
 include dv/tb/top/top.mk
 include dv/tb/nnp/nnp.mk
+include dv/tb/csr/csr.mk
 
-test: test-chan test-model test-det test-itr test-top test-nnp
+test: test-chan test-model test-det test-itr test-top test-nnp test-csr
 
 # deliberate test bugs, see dv/mutants/mutants.tsv
 mutants:

@@ -16,7 +16,20 @@ module als_csr_sva (
     input logic [15:0] csr_nns0_o,
     input logic [15:0] csr_nns1_o,
     input logic        new_left,
-    input logic        pipe_idle
+    input logic        pipe_idle,
+    input logic [15:0] paddr_i,
+    input logic        cap_arm,
+    input logic        cap_busy,
+    input logic        cap_done,
+    input logic        cap_rd_en,
+    input logic [ 1:0] cap_state,
+    input logic [ 1:0] cap_vld_s1,
+    input logic [11:0] cap_count,
+    input logic [ 1:0] cap_use_lane0,
+    input logic [ 1:0] cap_use_lane1,
+    input logic [ 1:0] cap_wr_s2,
+    input logic [10:0] cap_word0_s2,
+    input logic [10:0] cap_word1_s2
 );
 
   default clocking cb @(posedge clk);
@@ -69,6 +82,73 @@ module als_csr_sva (
   a_swap_after_drain :
   assert property ($changed(bank_act_q) |-> $past(!drain_q) && $past(swap_pend_q));
 
+  // capture macros, one access each per cycle
+  a_cap_lanes_apart :
+  assert property ((cap_use_lane0 & cap_use_lane1) == 2'b00);
+
+  a_cap_read_no_write :
+  assert property (cap_rd_en |-> cap_wr_s2 == 2'b00);
+
+  a_cap_write_busy :
+  assert property (cap_wr_s2 != 2'b00 |-> cap_busy);
+
+  a_cap_busy_done :
+  assert property (!(cap_busy && cap_done));
+
+  // capture writes in step order, at most 4,096 from step 0
+  logic        cap_swapped;
+  logic [12:0] cap_first;
+  logic [12:0] cap_last;
+  logic [ 1:0] cap_count_now;
+  logic [12:0] cap_written;
+  logic [12:0] cap_next;
+
+  always_comb begin
+    cap_swapped = cap_wr_s2 == 2'b11 && cap_word1_s2 < cap_word0_s2;
+    cap_first = (cap_wr_s2[0] && !cap_swapped) ? {1'b0, cap_word0_s2, 1'b0} : {1'b0, cap_word1_s2, 1'b1};
+    cap_last = (cap_wr_s2[1] && !cap_swapped) ? {1'b0, cap_word1_s2, 1'b1} : {1'b0, cap_word0_s2, 1'b0};
+    cap_count_now = {1'b0, cap_wr_s2[0]} + {1'b0, cap_wr_s2[1]};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_written <= 13'd0;
+      cap_next <= 13'd0;
+    end else if (cap_wr_s2 != 2'b00) begin
+      cap_written <= (cap_first == 13'd0 ? 13'd0 : cap_written) + {11'd0, cap_count_now};
+      cap_next <= cap_last + 13'd1;
+    end
+  end
+
+  a_cap_order :
+  assert property (cap_wr_s2 != 2'b00 |-> cap_first == 13'd0 || cap_first == cap_next);
+
+  a_cap_pair :
+  assert property (cap_wr_s2 == 2'b11 |-> cap_last == cap_first + 13'd1);
+
+  a_cap_limit :
+  assert property (cap_written <= 13'd4096);
+
+  a_cap_done_full :
+  assert property ($rose(cap_done) |-> cap_written == 13'd4096);
+
+  // arming
+  a_cap_arm_taken :
+  assert property (cap_arm && !cap_busy |=> cap_state == 2'd1 && !cap_done);
+
+  a_cap_arm_ignored :
+  assert property (cap_arm && cap_busy && cap_vld_s1 == 2'b00 |=> $stable(cap_state) && $stable(cap_count));
+
+  a_cap_done_holds :
+  assert property (cap_done && !cap_arm |=> cap_done);
+
+  // capture reads return data only when the setup cycle found the capture done
+  a_cap_read_done :
+  assert property (pready_o && !pwrite_i && paddr_i[15] && !pslverr_o |-> $past(cap_done, 2));
+
+  a_cap_read_refused :
+  assert property (pready_o && paddr_i[15] && ($past(!cap_done, 2) || pwrite_i) |-> pslverr_o);
+
 endmodule
 
 bind als_csr als_csr_sva u_als_csr_sva (
@@ -89,5 +169,18 @@ bind als_csr als_csr_sva u_als_csr_sva (
     .csr_nns0_o     (csr_nns0_o),
     .csr_nns1_o     (csr_nns1_o),
     .new_left       (new_left),
-    .pipe_idle      (pipe_idle)
+    .pipe_idle      (pipe_idle),
+    .paddr_i        (paddr_i),
+    .cap_arm        (cap_arm),
+    .cap_busy       (cap_busy),
+    .cap_done       (cap_done),
+    .cap_rd_en      (u_cap.rd_en),
+    .cap_state      (u_cap.state_q),
+    .cap_vld_s1     (u_cap.vld_s1),
+    .cap_count      (u_cap.count_q),
+    .cap_use_lane0  (u_cap.use_lane0),
+    .cap_use_lane1  (u_cap.use_lane1),
+    .cap_wr_s2      (u_cap.wr_s2),
+    .cap_word0_s2   (u_cap.wr_word_s2[0]),
+    .cap_word1_s2   (u_cap.wr_word_s2[1])
 );
