@@ -118,4 +118,21 @@
 #define ALS_CAPTURE_LO(i) (ALS_CAPTURE + 8u * (i))
 #define ALS_CAPTURE_HI(i) (ALS_CAPTURE + 8u * (i) + 4u)
 
+/* capture record fields, from the words at ALS_CAPTURE_LO(i) and ALS_CAPTURE_HI(i)
+   the window reads only while STATUS.CAP_DONE is set; any other read is refused with PSLVERR */
+#define ALS_CAP_Y1(lo) ((lo) & 0xFFu)
+#define ALS_CAP_Y2(lo) (((lo) >> 8) & 0xFFu)
+#define ALS_CAP_KB1(lo) (((lo) >> 16) & 1u)
+#define ALS_CAP_KV1(lo) (((lo) >> 17) & 1u)
+#define ALS_CAP_KB2(lo) (((lo) >> 18) & 1u)
+#define ALS_CAP_KV2(lo) (((lo) >> 19) & 1u)
+#define ALS_CAP_BIN(lo) (((lo) >> 20) & 0xFu)
+#define ALS_CAP_TYPE(lo) (((lo) >> 24) & 3u)
+#define ALS_CAP_BANK(lo) (((lo) >> 26) & 1u)
+#define ALS_CAP_STAMP(lo, hi) ((((lo) >> 27) & 0x1Fu) | (((hi) & 0x7Fu) << 5))
+#define ALS_CAP_NORMAL 0u
+#define ALS_CAP_SLIP2 1u
+#define ALS_CAP_SLIP1 2u
+#define ALS_CAP_PAD 3u
+
 #endif

@@ -18,7 +18,7 @@ and a second max-log-MAP pass detects the cleaned samples.
                    | steps, 2 per cycle
                    v
                als_det pass 1 --> als_nnp (y - n) --> als_det pass 2 --> als_out --> axis t1, axis t2
- apb4 --> als_csr: registers, two banks of coefficients, targets and perceptron parameters
+ apb4 --> als_csr: registers, two banks of coefficients, targets and perceptron parameters, capture
 ```
 
 The specification is in `doc/interface.rst` (ports, registers, stream format, step record) and
@@ -36,7 +36,7 @@ header `sw/als_regs.h`.
 | als_det | windowed 16-state max-log-MAP with two engines, 64-step windows and 32-step warm-ups, slip steps with two branches per state, 12-bit modulo metrics with a carry-save ACS, 186 cycles from step in to LLR out; instantiated as pass 1 and pass 2 |
 | als_nnp | 20-8-8-8-8-2 perceptron in two fully unrolled lanes (736 multipliers), 8-bit weights and activations, 21-bit accumulators, 32-segment piecewise-linear tanh from a generated table, bank chosen per step, 16 cycles deep |
 | als_out | LLR scaling to 6 bits without zero, per-track packing, fixed latency, 256-beat output buffers, overflow rule with the held tlast beat |
-| als_csr | APB4 slave with partial writes refused, control, status, sticky bits, counters, two banks of FIR coefficients, targets, perceptron weights, biases and shifts, bank swap rule with draining through pass 2 |
+| als_csr | APB4 slave with partial writes refused, control, status, sticky bits, counters, two banks of FIR coefficients, targets, perceptron weights, biases and shifts, bank swap rule with draining through pass 2, 4,096-step capture SRAM in two single-port 2,048 x 39 macros |
 
 ## Running
 
@@ -47,7 +47,7 @@ header `sw/als_regs.h`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the RTL of `rtl/als.f` |
 | `make elab` | Yosys `read_slang`, fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | `test-chan`, `test-model`, `test-nnp`, `test-det`, `test-itr` and `test-top` |
+| `make test` | `test-chan`, `test-model`, `test-nnp`, `test-det`, `test-itr`, `test-top` and `test-csr` |
 | `make mutants-ci` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against the one test its row names |
 | `make mutants` | every row of the table |
 | `make mutant-proofs` | equivalence proofs of the rows listed in `dv/mutants/equivalent.tsv` |
@@ -80,6 +80,7 @@ timing-error word and pass-1 step with the bit-exact model.
 | timing loop | 252,000 intake cycles, 496,162 samples per reader, 546 track-2 and 458 track-1 slips, 0 mismatches, 1 known failure | `make test-itr` |
 | reference model self-test | 1,605 checks, 1 known failure | `make test-model` |
 | channel self-test | 14 of 14 checks | `make test-chan` |
+| capture SRAM at the csr level | 6 tests on plain arrays and 6 on the macro models, 12 of 12 pass; every capture word read back against the steps sent, start, restart, arm and read timing at the cycle | `make test-csr` |
 | mutants, deliberate test bugs applied to copies | 30 rows: 22 killed, 4 proved equivalent (M17, M18, M23, M30), 2 waived with reasons (M4, M27), 2 open survivors (M21, M22) | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of the design without the noise predictor and pass 2 | 876,660 cells, 118,068 um2, worst setup slack +135.5 ps at the slow corner before placement, 2 h 10 min | the flow of `make synth`, started by hand |
 | full `.ci/run` on a clean clone with an empty HOME | passes in 12 min 48 s on 8 cores (lint, test, elab, 30 mutants) | `.ci/run` |
@@ -119,8 +120,7 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
 - Mutants M21 and M22 survive with neither a test nor a proof (`dv/mutants/open.tsv`, reported as known
   survivors), and the waivers of M4 and M27 rest on unproved reasoning. The table was drawn before
   als_nnp existed, so it holds no row of that unit.
-- The capture SRAM is not built. CAP_ARM has no effect and every access to the capture window returns
-  PSLVERR.
+- The capture SRAM is tested at the csr level only. The model and no top-level test capture yet.
 - Synthesis has not been run on the full design. The figures above leave out the noise predictor (about
   307,000 cells in a separate estimate) and pass 2, the detector pass alone is about 626,000 cells, and no
   placement, hold or fast-corner timing has been run. The committed `make synth` target was not run end to
