@@ -39,8 +39,13 @@ written yet, and a row whose fix is open is listed in the README's known issues.
    * - R3
      - Capture at two steps per cycle into one single-port SRAM lost every other step.
      - serious
-     - Two 2,048 x 39 single-port macros, one per issue lane.
-     - planned: capture of 4,096 steps across a slip, read back over APB
+     - Two 2,048 x 39 single-port macros. Step ``i`` goes to macro ``i mod 2``, so the two consecutive
+       steps of a cycle always reach different macros, whichever lane holds step 0 and however many
+       cycles issue one step only. APB reads are issued in the setup cycle and only once the capture is
+       done, so they never meet a write.
+     - ``test-csr`` (every capture word read back against the steps sent, with one- and two-lane cycles
+       and step 0 on either lane); ``a_cap_lanes_apart`` and ``a_cap_read_no_write`` in the csr checker;
+       planned: top-level capture across a slip
    * - R4
      - A bank swap with a new target left the FIR coefficients equalized to the old target, and an APB
        coefficient write could be overwritten by a delayed LMS update.
