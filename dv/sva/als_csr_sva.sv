@@ -137,7 +137,10 @@ module als_csr_sva (
   assert property (cap_arm && !cap_busy |=> cap_state == 2'd1 && !cap_done);
 
   a_cap_arm_ignored :
-  assert property (cap_arm && cap_busy && cap_vld_s1 == 2'b00 |=> $stable(cap_state) && $stable(cap_count));
+  assert property (cap_arm && cap_busy && cap_vld_s1 == 2'b00 |=> $stable(cap_state));
+
+  a_cap_arm_count :
+  assert property (cap_arm && cap_busy && cap_vld_s1 == 2'b00 |=> $stable(cap_count));
 
   a_cap_done_holds :
   assert property (cap_done && !cap_arm |=> cap_done);
@@ -152,35 +155,35 @@ module als_csr_sva (
 endmodule
 
 bind als_csr als_csr_sva u_als_csr_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .psel_i         (psel_i),
-    .penable_i      (penable_i),
-    .pwrite_i       (pwrite_i),
-    .pstrb_i        (pstrb_i),
-    .pready_o       (pready_o),
-    .pslverr_o      (pslverr_o),
-    .prdata_o       (prdata_o),
-    .bank_act_q     (bank_act_q),
-    .drain_q        (drain_q),
-    .swap_pend_q    (swap_pend_q),
-    .csr_coef_wr_o  (csr_coef_wr_o),
-    .coef_bank      (csr_coef_addr_o[6]),
-    .csr_nns0_o     (csr_nns0_o),
-    .csr_nns1_o     (csr_nns1_o),
-    .new_left       (new_left),
-    .pipe_idle      (pipe_idle),
-    .paddr_i        (paddr_i),
-    .cap_arm        (cap_arm),
-    .cap_busy       (cap_busy),
-    .cap_done       (cap_done),
-    .cap_rd_en      (u_cap.rd_en),
-    .cap_state      (u_cap.state_q),
-    .cap_vld_s1     (u_cap.vld_s1),
-    .cap_count      (u_cap.count_q),
-    .cap_use_lane0  (u_cap.use_lane0),
-    .cap_use_lane1  (u_cap.use_lane1),
-    .cap_wr_s2      (u_cap.wr_s2),
-    .cap_word0_s2   (u_cap.wr_word_s2[0]),
-    .cap_word1_s2   (u_cap.wr_word_s2[1])
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .psel_i       (psel_i),
+    .penable_i    (penable_i),
+    .pwrite_i     (pwrite_i),
+    .pstrb_i      (pstrb_i),
+    .pready_o     (pready_o),
+    .pslverr_o    (pslverr_o),
+    .prdata_o     (prdata_o),
+    .bank_act_q   (bank_act_q),
+    .drain_q      (drain_q),
+    .swap_pend_q  (swap_pend_q),
+    .csr_coef_wr_o(csr_coef_wr_o),
+    .coef_bank    (csr_coef_addr_o[6]),
+    .csr_nns0_o   (csr_nns0_o),
+    .csr_nns1_o   (csr_nns1_o),
+    .new_left     (new_left),
+    .pipe_idle    (pipe_idle),
+    .paddr_i      (paddr_i),
+    .cap_arm      (cap_arm),
+    .cap_busy     (cap_busy),
+    .cap_done     (cap_done),
+    .cap_rd_en    (u_cap.rd_en),
+    .cap_state    (u_cap.state_q),
+    .cap_vld_s1   (u_cap.vld_s1),
+    .cap_count    (u_cap.count_q),
+    .cap_use_lane0(u_cap.use_lane0),
+    .cap_use_lane1(u_cap.use_lane1),
+    .cap_wr_s2    (u_cap.wr_s2),
+    .cap_word0_s2 (u_cap.wr_word_s2[0]),
+    .cap_word1_s2 (u_cap.wr_word_s2[1])
 );

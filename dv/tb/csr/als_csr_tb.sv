@@ -16,36 +16,36 @@ module als_csr_tb;
   localparam int SR_FIRST1 = 10;
 
   // ports
-  logic          clk = 1'b0;
-  logic          rst_n = 1'b0;
-  logic   [15:0] paddr_i = '0;
-  logic          psel_i = 1'b0;
-  logic          penable_i = 1'b0;
-  logic          pwrite_i = 1'b0;
-  logic   [31:0] pwdata_i = '0;
-  logic   [ 3:0] pstrb_i = '0;
-  wire           pready_o;
-  wire    [31:0] prdata_o;
-  wire           pslverr_o;
-  logic   [ 1:0] frm_step_vld_i = '0;
-  logic   [93:0] frm_step_i = '0;
+  logic             clk = 1'b0;
+  logic             rst_n = 1'b0;
+  logic [     15:0] paddr_i = '0;
+  logic             psel_i = 1'b0;
+  logic             penable_i = 1'b0;
+  logic             pwrite_i = 1'b0;
+  logic [     31:0] pwdata_i = '0;
+  logic [      3:0] pstrb_i = '0;
+  wire              pready_o;
+  wire  [     31:0] prdata_o;
+  wire              pslverr_o;
+  logic [      1:0] frm_step_vld_i = '0;
+  logic [     93:0] frm_step_i = '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [ 6:0] csr_coef_addr;
-  wire           csr_coef_wr;
-  wire    [ 9:0] csr_coef_wdata;
-  wire    [ 9:0] csr_open_10                                                                 [0:3];
-  wire    [ 3:0] csr_open_4                                                                  [0:5];
-  wire    [ 7:0] csr_open_8                                                                  [0:1];
-  wire    [ 2:0] csr_sync_tol;
-  wire    [23:0] csr_preeq;
-  wire    [31:0] csr_sync                                                                    [0:1];
-  wire    [63:0] csr_tgt                                                                     [0:1];
-  wire    [8*402-1:0] csr_nn                                                                 [0:1];
-  wire    [15:0] csr_nns                                                                     [0:1];
-  wire           csr_bank;
-  wire           csr_lms_en;
-  wire           csr_lms_kd;
+  wire  [      6:0] csr_coef_addr;
+  wire              csr_coef_wr;
+  wire  [      9:0] csr_coef_wdata;
+  wire  [      9:0] csr_open_10         [0:3];
+  wire  [      3:0] csr_open_4          [0:5];
+  wire  [      7:0] csr_open_8          [0:1];
+  wire  [      2:0] csr_sync_tol;
+  wire  [     23:0] csr_preeq;
+  wire  [     31:0] csr_sync            [0:1];
+  wire  [     63:0] csr_tgt             [0:1];
+  wire  [8*402-1:0] csr_nn              [0:1];
+  wire  [     15:0] csr_nns             [0:1];
+  wire              csr_bank;
+  wire              csr_lms_en;
+  wire              csr_lms_kd;
   /* verilator lint_on UNUSEDSIGNAL */
 
   als_csr dut (
@@ -160,17 +160,17 @@ module als_csr_tb;
     M_DONE
   } mstate_t;
 
-  mstate_t     m_state = M_IDLE;
-  int          m_index = 0;
-  longint      m_last_issue = 0;
-  logic [38:0] m_mem[CAP_STEPS];
-  longint      m_step0_serial = -1;
-  longint      m_arm_cycle = -1;
-  int          m_captures = 0;
-  int          m_restarts = 0;
-  bit          vis_busy[4];
-  bit          vis_done[4];
-  bit          vis_valid[4];
+  mstate_t        m_state = M_IDLE;
+  int             m_index = 0;
+  longint         m_last_issue = 0;
+  logic    [38:0] m_mem               [CAP_STEPS];
+  longint         m_step0_serial = -1;
+  longint         m_arm_cycle = -1;
+  int             m_captures = 0;
+  int             m_restarts = 0;
+  bit             vis_busy            [        4];
+  bit             vis_done            [        4];
+  bit             vis_valid           [        4];
 
   function automatic bit model_busy(longint t);
     return m_state == M_ARMED || m_state == M_FILL || (m_state == M_DONE && t < m_last_issue + 3);
@@ -213,14 +213,14 @@ module als_csr_tb;
   localparam int T_GAP = 1;
   localparam int T_PAUSE = 2;
 
-  token_t      stream_q       [$];
-  longint      push_serial = 0;
-  longint      lane_serial[2];
-  longint      resume_cycle = 0;
-  bit          paused = 1'b0;
-  bit          force_issue = 1'b0;
-  int          pair_percent = 60;
-  int          single_percent = 30;
+  token_t stream_q            [$];
+  longint push_serial = 0;
+  longint lane_serial         [2];
+  longint resume_cycle = 0;
+  bit     paused = 1'b0;
+  bit     force_issue = 1'b0;
+  int     pair_percent = 60;
+  int     single_percent = 30;
 
   function automatic logic [46:0] random_step(bit sor, bit first1);
     logic [46:0] s;
@@ -232,16 +232,16 @@ module als_csr_tb;
 
   function automatic void push_step(bit sor, bit first1);
     token_t t;
-    t.kind = T_STEP;
-    t.step = random_step(sor, first1);
+    t.kind   = T_STEP;
+    t.step   = random_step(sor, first1);
     t.serial = push_serial++;
     stream_q.push_back(t);
   endfunction
 
   function automatic void push_mark(int kind);
     token_t t;
-    t.kind = kind;
-    t.step = '0;
+    t.kind   = kind;
+    t.step   = '0;
     t.serial = -1;
     stream_q.push_back(t);
   endfunction
@@ -261,7 +261,8 @@ module als_csr_tb;
   endfunction
 
   function automatic bit stream_has_first();
-    foreach (stream_q[i]) if (stream_q[i].kind == T_STEP && stream_q[i].step[SR_FIRST1]) return 1'b1;
+    foreach (stream_q[i])
+    if (stream_q[i].kind == T_STEP && stream_q[i].step[SR_FIRST1]) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -276,22 +277,23 @@ module als_csr_tb;
     bit          sync;
   } apb_op_t;
 
-  apb_op_t apb_q[$];
-  apb_op_t apb_cur;
-  int      apb_phase = 0;
-  longint  apb_setup_cycle = 0;
-  longint  release_cycle = -1;
-  longint  first_setup = -1;
-  bit      first_setup_pending = 1'b0;
-  longint  apb_hold_until = 0;
-  logic [1:0] lms_bits = 2'b00;
-  int      reads_refused = 0;
-  int      reads_data = 0;
-  int      arms_taken = 0;
-  int      arms_ignored = 0;
-  int      edge_read_hits[8];
+  apb_op_t       apb_q                      [$];
+  apb_op_t       apb_cur;
+  int            apb_phase = 0;
+  longint        apb_setup_cycle = 0;
+  longint        release_cycle = -1;
+  longint        first_setup = -1;
+  bit            first_setup_pending = 1'b0;
+  longint        apb_hold_until = 0;
+  logic    [1:0] lms_bits = 2'b00;
+  int            reads_refused = 0;
+  int            reads_data = 0;
+  int            arms_taken = 0;
+  int            arms_ignored = 0;
+  int            edge_read_hits             [8];
 
-  function automatic void apb_push(bit write, int addr, logic [31:0] data, logic [3:0] strobe = 4'hF);
+  function automatic void apb_push(bit write, int addr, logic [31:0] data,
+                                   logic [3:0] strobe = 4'hF);
     apb_op_t op;
     op.write = write;
     op.addr = addr;
@@ -359,19 +361,26 @@ module als_csr_tb;
     if (op.write) want = '0;
     checks++;
     if (err !== want_err || rdata !== want) begin
-      fail($sformatf("%s 0x%04x: got err %0b data 0x%08x, want err %0b data 0x%08x",
-                     op.write ? "write" : "read", op.addr, err, rdata, want_err, want));
+      fail($sformatf(
+           "%s 0x%04x: got err %0b data 0x%08x, want err %0b data 0x%08x",
+           op.write ? "write" : "read",
+           op.addr,
+           err,
+           rdata,
+           want_err,
+           want
+           ));
     end
   endtask
 
   // one process for stimulus and checking, so every cycle is seen in order
-  int          ring;
-  int          lanes;
-  int          want_lanes;
-  int          pick;
-  logic [46:0] lane_step[2];
-  longint      next_serial[2];
-  token_t      token;
+  int            ring;
+  int            lanes;
+  int            want_lanes;
+  int            pick;
+  logic   [46:0] lane_step  [2];
+  longint        next_serial[2];
+  token_t        token;
 
   always @(posedge clk) begin
     ring = int'(cycle % 4);
@@ -563,8 +572,8 @@ module als_csr_tb;
     apb_q.delete();
     apb_phase = 0;
     stream_q.delete();
-    paused = 1'b0;
-    m_state = M_IDLE;
+    paused   = 1'b0;
+    m_state  = M_IDLE;
     lms_bits = 2'b00;
     repeat (hold) @(negedge clk);
     in_reset = 1'b0;
@@ -625,8 +634,8 @@ module als_csr_tb;
       poll_status_until_done();
       want_serial = d < 0 ? first_serial + 200 : first_serial;
       if (m_step0_serial != want_serial)
-        fail($sformatf("arm at offset %0d: step 0 is serial %0d, want %0d", d, m_step0_serial,
-                       want_serial));
+        fail($sformatf(
+             "arm at offset %0d: step 0 is serial %0d, want %0d", d, m_step0_serial, want_serial));
       read_all_capture();
     end
 
@@ -641,12 +650,15 @@ module als_csr_tb;
       for (int i = 0; i < 40; i++) push_step(1'b0, 1'b0);
       while (!paused) @(posedge clk);
       wait_cycles(2);
-      if (m_state != M_FILL || m_index != CAP_STEPS - 1) fail("stream not paused before step 4,095");
-      apb_push_sync(1'b1, A_CTRL, CTRL_CAP_ARM, offsets[k] == 1 ? 1 : 0, offsets[k] == 1 ? 0 : offsets[k] - 2);
+      if (m_state != M_FILL || m_index != CAP_STEPS - 1)
+        fail("stream not paused before step 4,095");
+      apb_push_sync(1'b1, A_CTRL, CTRL_CAP_ARM, offsets[k] == 1 ? 1 : 0,
+                    offsets[k] == 1 ? 0 : offsets[k] - 2);
       apb_push(1'b0, A_STATUS, '0);
       wait_apb_idle();
       if (offsets[k] < 3 && !model_done(cycle)) fail("arm right after step 4,095 was taken");
-      if (offsets[k] == 3 && !model_busy(cycle)) fail("arm three cycles after step 4,095 was ignored");
+      if (offsets[k] == 3 && !model_busy(cycle))
+        fail("arm three cycles after step 4,095 was ignored");
     end
 
     // capture reads set up around the end of the capture
@@ -660,14 +672,16 @@ module als_csr_tb;
       for (int i = 0; i < 40; i++) push_step(1'b0, 1'b0);
       while (!paused) @(posedge clk);
       wait_cycles(2);
-      if (m_state != M_FILL || m_index != CAP_STEPS - 1) fail("stream not paused before step 4,095");
+      if (m_state != M_FILL || m_index != CAP_STEPS - 1)
+        fail("stream not paused before step 4,095");
       apb_push_sync(1'b0, random_capture_addr(), '0, 0, h);
       for (int i = 0; i < 4; i++) apb_push(1'b0, random_capture_addr(), '0);
       wait_apb_idle();
       wait_stream_empty();
     end
     for (int k = 1; k < 6; k++) begin
-      if (edge_read_hits[k] == 0) fail($sformatf("no capture read set up %0d cycles after step 4,095", k));
+      if (edge_read_hits[k] == 0)
+        fail($sformatf("no capture read set up %0d cycles after step 4,095", k));
     end
   endtask
 
@@ -681,7 +695,9 @@ module als_csr_tb;
     apb_push(1'b0, A_STATUS, '0);
     wait_apb_idle();
     if (first_setup != release_cycle)
-      fail($sformatf("first setup after reset in cycle %0d, reset released in %0d", first_setup, release_cycle));
+      fail($sformatf(
+           "first setup after reset in cycle %0d, reset released in %0d", first_setup, release_cycle
+           ));
 
     // a full capture, then reset in the middle of a capture read
     arm();
@@ -707,7 +723,7 @@ module als_csr_tb;
 
   task automatic test_random();
     for (int round = 0; round < 4; round++) begin
-      pair_percent = $urandom_range(10, 90);
+      pair_percent   = $urandom_range(10, 90);
       single_percent = $urandom_range(0, 100 - pair_percent);
       if (pair_percent + single_percent < 20) single_percent = 20;
       for (int r = 0; r < 3; r++) begin
@@ -750,10 +766,11 @@ module als_csr_tb;
     $display("capture reads set up 0 to 5 cycles after step 4,095: %0d %0d %0d %0d %0d %0d",
              edge_read_hits[0], edge_read_hits[1], edge_read_hits[2], edge_read_hits[3],
              edge_read_hits[4], edge_read_hits[5]);
-    $display("captures %0d, restarts %0d, arms taken %0d, ignored %0d, capture reads %0d with data, %0d refused",
-             m_captures, m_restarts, arms_taken, arms_ignored, reads_data, reads_refused);
-    $display("SUMMARY %s %s checks=%0d errors=%0d cycles=%0d", errors == 0 ? "PASS" : "FAIL", test_name,
-             checks, errors, cycle);
+    $display(
+        "captures %0d, restarts %0d, arms taken %0d, ignored %0d, capture reads %0d with data, %0d refused",
+        m_captures, m_restarts, arms_taken, arms_ignored, reads_data, reads_refused);
+    $display("SUMMARY %s %s checks=%0d errors=%0d cycles=%0d", errors == 0 ? "PASS" : "FAIL",
+             test_name, checks, errors, cycle);
     $finish;
   end
 
