@@ -318,7 +318,8 @@ the same cycle, and every step type is recorded, slip, closing and padding steps
 Arming in the middle of a data field therefore starts the capture at data bit 0 of the next sector. A
 capture holds the steps of one read only, because stamps and loop state do not carry over from one read to
 the next. A read that ends fewer than 4,096 steps after the capture's step 0 leaves the capture armed for
-the next read, and the records of the short read are overwritten.
+the next read, and the records of the short read are overwritten. Only reset ends an armed or filling
+capture early.
 
 Step ``i`` is stored in macro ``i mod 2`` at word ``i / 2`` (rounded down), so the two steps of one cycle,
 which are consecutive, always go to different macros.
