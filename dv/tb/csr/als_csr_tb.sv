@@ -163,14 +163,16 @@ module als_csr_tb;
   mstate_t        m_state = M_IDLE;
   int             m_index = 0;
   longint         m_last_issue = 0;
-  logic    [38:0] m_mem               [CAP_STEPS];
+  logic    [38:0] m_mem                [CAP_STEPS];
   longint         m_step0_serial = -1;
   longint         m_arm_cycle = -1;
   int             m_captures = 0;
   int             m_restarts = 0;
-  bit             vis_busy            [        4];
-  bit             vis_done            [        4];
-  bit             vis_valid           [        4];
+  int             m_restarts_lane1 = 0;
+  int             m_step0_lane1 = 0;
+  bit             vis_busy             [        4];
+  bit             vis_done             [        4];
+  bit             vis_valid            [        4];
 
   function automatic bit model_busy(longint t);
     return m_state == M_ARMED || m_state == M_FILL || (m_state == M_DONE && t < m_last_issue + 3);
@@ -180,10 +182,11 @@ module als_csr_tb;
     return m_state == M_DONE && t >= m_last_issue + 3;
   endfunction
 
-  function automatic void model_step(logic [46:0] s, longint serial, longint t);
+  function automatic void model_step(logic [46:0] s, longint serial, longint t, int lane);
     if (m_state != M_ARMED && m_state != M_FILL) return;
     if (s[SR_SOR]) begin
       if (m_state == M_FILL) m_restarts++;
+      if (m_state == M_FILL && lane == 1) m_restarts_lane1++;
       m_state = M_ARMED;
       return;
     end
@@ -192,6 +195,7 @@ module als_csr_tb;
       m_state = M_FILL;
       m_index = 0;
       m_step0_serial = serial;
+      if (lane == 1) m_step0_lane1++;
     end
     m_mem[m_index] = expected_record(s);
     m_index++;
@@ -423,7 +427,8 @@ module als_csr_tb;
 
       // steps issued in this cycle
       for (int lane = 0; lane < 2; lane++) begin
-        if (frm_step_vld_i[lane]) model_step(frm_step_i[lane*47+:47], lane_serial[lane], cycle);
+        if (frm_step_vld_i[lane])
+          model_step(frm_step_i[lane*47+:47], lane_serial[lane], cycle, lane);
       end
     end
 
@@ -600,16 +605,21 @@ module als_csr_tb;
     end
   endtask
 
+  // two-step cycles only, so the second restart and the final step 0 fall on lane 1
   task automatic test_restart();
+    pair_percent   = 100;
+    single_percent = 0;
     arm();
     wait_apb_idle();
     push_read(3000, 100, 9000, 20);
-    push_read(2000, 50, 9000, 0);
-    push_read(9000, 333, 9000, 10);
+    push_read(1999, 50, 9000, 0);
+    push_read(9000, 332, 9000, 10);
     random_traffic(40, 1'b0);
     poll_status_until_done();
     read_all_capture();
-    if (m_restarts < 2) fail($sformatf("%0d restarts, want 2", m_restarts));
+    if (m_restarts != 2) fail($sformatf("%0d restarts, want 2", m_restarts));
+    if (m_restarts_lane1 != 1) fail($sformatf("%0d restarts on lane 1, want 1", m_restarts_lane1));
+    if (m_step0_lane1 != 1) fail($sformatf("step 0 on lane 1 %0d times, want 1", m_step0_lane1));
   endtask
 
   // arm completion against the issue of data bit 0, and arm and reads against the issue of step 4,095
@@ -766,6 +776,7 @@ module als_csr_tb;
     $display("capture reads set up 0 to 5 cycles after step 4,095: %0d %0d %0d %0d %0d %0d",
              edge_read_hits[0], edge_read_hits[1], edge_read_hits[2], edge_read_hits[3],
              edge_read_hits[4], edge_read_hits[5]);
+    $display("step 0 on lane 1: %0d, restarts on lane 1: %0d", m_step0_lane1, m_restarts_lane1);
     $display(
         "captures %0d, restarts %0d, arms taken %0d, ignored %0d, capture reads %0d with data, %0d refused",
         m_captures, m_restarts, arms_taken, arms_ignored, reads_data, reads_refused);
