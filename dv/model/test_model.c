@@ -107,15 +107,16 @@ static int solve(double *a, double *rhs, int n)
     return 0;
 }
 
-/* fallback bank: own targets (16, 2) on both tracks with no cross taps, F11 and F21 fitted by least
+/* fallback bank: own targets (35, 21) on both tracks with no cross taps, F11 and F21 fitted by least
    squares on the noiseless channel at delay MAIN_TAP, F22 and F12 equal to them because the channel is
-   symmetric in its readers. The tracking timing error scales with f0^2 + f1^2, so this target gives the
-   track-2 loop about a sixth of the gain it has with the fitted bank. */
+   symmetric in its readers. The tracking timing error scales with f0^2 + f1^2 and the default tracking
+   gains assume about 1,700, so the target has that energy (1,666). A sharper shape such as (41, 5) would
+   need main taps near 770, past the 10-bit coefficient range. */
 static void fit_bank(bank_t *b)
 {
     enum { N = 2 * TAPS, BITS = 20000 };
-    const int g0 = 16;
-    const int g1 = 2;
+    const int g0 = 35;
+    const int g1 = 21;
     void *chan = als_chan_create(7);
     double a[N * N];
     double rhs[N];
