@@ -29,7 +29,14 @@ CHANNEL = {
 }
 FIT_SEED = 1
 CHECK_SEED = 2
-PEAK = 64.0
+# The second own tap is held to at most OWN_RATIO times the first. The free fit gives equal taps on this
+# channel, and equal taps have a null at the Nyquist frequency, so all-transition data gives zero
+# expected samples and its shifted copy cannot be told apart. Lower ratios leave the track-1 noise less
+# predictable, and at 0.75 the retrained perceptron cut track-1 errors on seed 1006 by only 0.68 to 0.80.
+OWN_RATIO = 0.85
+
+# Both targets are scaled to this own-tap energy (g0^2 + g1^2), which the default tracking gains assume.
+ENERGY = 1700.0
 
 # The early decisions slice with the own first tap alone, so the cross-track taps that the
 # unconstrained fit finds (about a third of the own taps at xtalk 0.25) are scaled down to keep
@@ -123,14 +130,23 @@ def problems(a, b, x1, x2, t2, bits):
     return (y1_x, y1_own, y1_cross), (y2_x, y2_own, y2_cross)
 
 
-def joint_fit(problem):
-    """least squares of FIR and target with own taps summing to one"""
+def joint_fit(problem, ratio):
+    """least squares of FIR and target with own taps summing to one and |g1| <= ratio g0"""
     x, own, cross = problem
     design = np.column_stack([x, -(own[:, 0] - own[:, 1]), -cross])
     rhs = own[:, 1]
     solution, *_ = np.linalg.lstsq(design, rhs, rcond=None)
     first = solution[2 * TAPS]
-    return np.array([first, 1.0 - first, solution[2 * TAPS + 1], solution[2 * TAPS + 2]])
+    free = np.array([first, 1.0 - first, solution[2 * TAPS + 1], solution[2 * TAPS + 2]])
+    if abs(free[1]) <= ratio * free[0]:
+        return free, free
+
+    # bound active, so refit FIR and cross taps against the own taps held on it
+    second = np.copysign(ratio, free[1])
+    held = np.array([1.0, second]) / (1.0 + second)
+    design = np.column_stack([x, -cross])
+    solution, *_ = np.linalg.lstsq(design, own @ held, rcond=None)
+    return np.concatenate([held, solution[2 * TAPS:]]), free
 
 
 def target_fir(problem, target):
@@ -140,8 +156,8 @@ def target_fir(problem, target):
     return weights, desired
 
 
-def peak(target):
-    return np.abs(target[0]) + np.abs(target[1]) + max(abs(target[2]), abs(target[3]), abs(target[2] + target[3]))
+def energy(target):
+    return target[0] ** 2 + target[1] ** 2
 
 
 def quantize(values, limit):
@@ -176,6 +192,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "chan"))
     parser.add_argument("--bits", type=int, default=60000)
+    parser.add_argument("--ratio", type=float, default=OWN_RATIO)
     parser.add_argument("--out", default=os.path.join(ROOT, "dv", "tests", "cases", "bank_default.txt"))
     args = parser.parse_args()
 
@@ -187,9 +204,9 @@ def main():
     filters = []
     report = []
     for output, name in enumerate(("y1", "y2")):
-        unit = joint_fit(fit[output])
+        unit, free = joint_fit(fit[output], args.ratio)
         unit[2:] *= CROSS_SCALE
-        target = quantize(unit * PEAK / peak(unit), 127)
+        target = quantize(unit * np.sqrt(ENERGY / energy(unit)), 127)
         weights, _ = target_fir(fit[output], target.astype(float))
         coefficients = quantize(weights, COEF_MAX)
         targets.append(target)
@@ -203,18 +220,19 @@ def main():
             report.append("%s %-5s mse real %.3f  fixed %.3f  signal power %.1f" %
                           (name, label, np.mean((real - desired) ** 2), np.mean((fixed - desired) ** 2),
                            np.mean(desired ** 2)))
-        report.append("%s target %s, own taps scaled to sum 1: %s, early-decision error rate %.4f" %
-                      (name, target.tolist(), np.round(unit, 4).tolist(), slicer_errors(check[output], target,
-                                                                                         coefficients)))
+        report.append("%s target %s, own taps scaled to sum 1: %s (free fit %s), early-decision error rate %.4f" %
+                      (name, target.tolist(), np.round(unit, 4).tolist(), np.round(free[:2], 4).tolist(),
+                       slicer_errors(check[output], target, coefficients)))
 
     f11, f21 = filters[0][:TAPS], filters[0][TAPS:]
     f12, f22 = filters[1][:TAPS], filters[1][TAPS:]
     for name, taps in (("F11", f11), ("F21", f21), ("F12", f12), ("F22", f22)):
         report.append("%s %s" % (name, taps.tolist()))
+    # the held taps fix the equalizer delay, which needs the largest tap on MAIN_TAP; with unequal own
+    # taps tap 6 is no longer the second largest
     for name, taps in (("F11", f11), ("F22", f22)):
-        order = np.argsort(-np.abs(taps))
-        if set(order[:2]) != {MAIN_TAP, MAIN_TAP + 1}:
-            sys.exit("%s main response is not on taps 5 and 6: %s" % (name, taps.tolist()))
+        if np.argmax(np.abs(taps)) != MAIN_TAP:
+            sys.exit("%s main response is not on tap %d: %s" % (name, MAIN_TAP, taps.tolist()))
 
     g0, g1, c0, c1 = targets[0]
     f0, f1, d0, d1 = targets[1]
@@ -224,9 +242,10 @@ def main():
              signed_word(int(d1), 8) << 24)
 
     settings = " ".join("%s=%g" % item for item in CHANNEL.items())
-    lines = ["# bank start values from dv/scripts/fit_targets.py",
+    lines = ["# bank start values, generated by dv/scripts/fit_targets.py",
              "# channel seeds %d (fit) and %d (check), %d bits per track, %s" %
              (FIT_SEED, CHECK_SEED, args.bits, settings),
+             "# second own tap at most %g times the first, own-tap energy %g" % (args.ratio, ENERGY),
              "# offset value, hex, relative to the bank base"]
     for f, taps in enumerate((f11, f21, f12, f22)):
         for i, value in enumerate(taps):
