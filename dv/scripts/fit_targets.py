@@ -32,7 +32,7 @@ CHECK_SEED = 2
 # The second own tap is held to at most OWN_RATIO times the first. The free fit gives equal taps on this
 # channel, and equal taps have a null at the Nyquist frequency, so all-transition data gives zero
 # expected samples and its shifted copy cannot be told apart. Lower ratios leave the track-1 noise less
-# predictable, and at 0.75 the retrained perceptron cut track-1 errors on seed 1006 by only 0.68 to 0.80.
+# predictable. At 0.75 the retrained perceptron left 0.68 to 0.80 of the pass-1 track-1 errors on seed 1006.
 OWN_RATIO = 0.85
 
 # Both targets are scaled to this own-tap energy (g0^2 + g1^2), which the default tracking gains assume.

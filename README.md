@@ -58,7 +58,11 @@ header `sw/als_regs.h`.
 
 Generated inputs are committed with their generator: `dv/tests/cases/bank_default.txt` (FIR start
 coefficients and 2-D target) comes from `dv/scripts/fit_targets.py` on channel seeds 1 (fit) and 2
-(check).
+(check). The free fit gives equal own taps, which null the target at the Nyquist frequency, so the second
+own tap is held to at most 0.85 times the first and both targets are scaled to an own-tap energy of 1,700
+(g = 31, 27 and f = 31, 27), the energy that the default tracking gains assume. A first refit at 0.6 missed
+the noise-cancellation limit on track 1 in `make ber` (0.966, 0.930, 0.853), because the track-1 noise
+is less predictable with unequal taps, and 0.85 was then chosen over 0.75 and 0.8 on seed 1006.
 
 ## Measured results
 
@@ -70,15 +74,15 @@ timing-error word and pass-1 step with the bit-exact model.
 | top-level tests | 17 of 21 pass, 4 known failures (below) | `make test-top` |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4 (15 track-2 slips), 0 bit errors | `make test-top` (`zero_noise`, `zero_noise_offset`) |
 | slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1, 37 slips of each kind, one in mid-window and one on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
-| read-length limit | 16 full sectors in one read at +5x10^-4, then two one-sector reads, 663,552 bits per track, 336 track-2 slips, 0 bit errors, every track-1 beat at its due time, track-2 beats at most 10 cycles behind theirs | `make test-top` (`reads_limit`) |
+| read-length limit | 16 full sectors in one read at +5x10^-4, then two one-sector reads, 663,552 bits per track, 335 track-2 slips, 0 bit errors, every track-1 beat at its due time, track-2 beats at most 10 cycles behind theirs | `make test-top` (`reads_limit`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
 | bank swaps between back-to-back sectors at -5x10^-4 | both swaps land between the data fields of both tracks, no sector mixes banks | `make test-top` (`swap_skew`) |
-| noise cancellation, pass-2 over pass-1 errors | track 1: 0.436, 0.335, 0.272; track 2: 0.610, 0.506, 0.373 at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
-| fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 607/633 (-4.1%), 351/336 (+4.5%), 250/248 (+0.8%); track 2: 1,151/1,136 (+1.3%), 740/740 (0.0%), 487/496 (-1.8%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` (66 s once built) |
+| noise cancellation, pass-2 over pass-1 errors | track 1: 598/1,350 (0.443), 322/1,024 (0.314), 244/901 (0.271); track 2: 1,143/1,770 (0.646), 721/1,432 (0.503), 516/1,252 (0.412) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
+| fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 598/605 (-1.2%), 322/348 (-7.5%), 244/244 (0.0%); track 2: 1,143/1,131 (+1.1%), 721/712 (+1.3%), 516/537 (-3.9%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` (118 s once built, on a loaded machine) |
 | noise predictor | 19 of 19 own tests, 43,456 steps bit-exact, 16 cycles from the window move to the output | `make test-nnp` |
 | detector pass | 12 of 12 own tests, 186 cycles from step in to LLR out at full arrival | `make test-det` |
 | timing loop | 252,000 intake cycles, 496,162 samples per reader, 546 track-2 and 458 track-1 slips, 0 mismatches, 1 known failure | `make test-itr` |
-| reference model self-test | 1,605 checks, 1 known failure | `make test-model` |
+| reference model self-test | 1,605 checks, 0 failures | `make test-model` |
 | channel self-test | 14 of 14 checks | `make test-chan` |
 | mutants, deliberate test bugs applied to copies | 30 rows: 22 killed, 4 proved equivalent (M17, M18, M23, M30), 2 waived with reasons (M4, M27), 2 open survivors (M21, M22) | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of the design without the noise predictor and pass 2 | 876,660 cells, 118,068 um2, worst setup slack +135.5 ps at the slow corner before placement, 2 h 10 min | the flow of `make synth`, started by hand |
@@ -98,10 +102,13 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
 
 ## Known issues
 
-- All-transition data at zero noise (`all_transition`) decides about half of the bits wrong in both passes,
-  in the model as in the RTL. The fitted default target has equal taps (g0 = g1, f0 = f1), so a 1010
-  pattern has zero expected samples and cannot be told from its shifted copy. The default target needs a
-  refit without that null.
+- All-transition data at zero noise (`all_transition`): track 1 is decided without errors, but track 2
+  decides 30,099 of 73,728 bits wrong in pass 2 (31,198 in pass 1), in the model as in the RTL. The
+  Mueller-Muller error is exactly zero for a 1010 pattern, so the track-2 loop coasts through the data
+  field on the frequency it acquired, and in the twin its phase error grows by about 0.03 bit per 1,000
+  bits until it passes half a bit and the decisions move to the shifted copy. Near a relative phase of half
+  a bit the track-2 pattern also shrinks to about one ADC step in the samples of both readers. The target
+  cannot fix either, and the loop would need a rule for data without timing information.
 - `backpressure` and `reads` fail on the pass-1 step check that was added with the second pass. The RTL
   marks track-2 known bits valid on a few steps where the model's known-data FIFO has already run dry. The
   specification does not give the cycle at which a known bit is taken, so it does not decide between
@@ -129,8 +136,6 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
   outside the make targets; `reads_limit` shows every beat on time at the limit with the default LATENCY.
 - `reset_traffic` spaces its reads 1,600 cycles apart, because reloading a bank with the perceptron after
   a reset takes about 1,400 cycles of APB writes.
-- `test-model`: the model's own least-squares fallback bank, with target (16, 2), misses track-2 lock at
-  -5x10^-4 because the default tracking gains assume a target energy of about 1,700.
 - Not done yet: a read past the read-length limit, a per-beat latency histogram, track-2 lock time and
   RMS phase error measured on the RTL, the per-port reset rules beyond `reset_traffic`, coverage, formal
   proofs and layout.
