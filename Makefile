@@ -7,11 +7,11 @@ VERILATOR ?= verilator
 VFLAGS := -O2
 export BUILD VERILATOR
 
-.PHONY: all ci lint elab test mutants mutants-ci mutant-proofs clean synth
+.PHONY: all ci lint elab test mutants mutants-ci mutant-proofs clean synth coverage
 
 all: ci
 
-ci: lint test elab mutants-ci
+ci: lint test elab mutants-ci coverage
 
 # verilator -Wall and slang on the shipped build
 lint:
@@ -32,6 +32,7 @@ include dv/tb/det/det.mk
 include dv/tb/itr/itr.mk
 include dv/tb/top/top.mk
 include dv/tb/nnp/nnp.mk
+include dv/cov/cov.mk
 
 test: test-chan test-model test-det test-itr test-top test-nnp
 

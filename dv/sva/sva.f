@@ -5,3 +5,4 @@ dv/sva/als_frm_sva.sv
 dv/sva/als_det_sva.sv
 dv/sva/als_out_sva.sv
 dv/sva/als_nnp_sva.sv
+dv/sva/als_cover.sv

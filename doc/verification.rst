@@ -1,0 +1,190 @@
+Verification
+============
+
+The design is verified by self-checking Verilator testbenches that compare the RTL with the bit-exact C
+reference model over DPI. The model is written from the specification and not from the RTL, so expected
+values never come from the design. Every test starts from a random initial state drawn from its seed
+(``+verilator+rand+reset+2``) and runs with assertions on. Concurrent assertions and cover properties
+sit in checkers under ``dv/sva`` that are bound to the units and never placed inside the RTL.
+
+Testbenches
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 44 20
+
+   * - testbench
+     - design under test
+     - checks
+     - test list
+   * - top
+     - als_top with every unit
+     - every beat, its due cycle, every timing-error word and every pass-1 step against the model, written
+       bits against the delivered bits, APB read data and responses against the software header
+     - ``dv/tests/top_tests.txt`` (``make test-top``), ``dv/tests/ber_tests.txt`` (``make ber``)
+   * - det
+     - one detector pass (als_det)
+     - LLRs and records of every step against the model's pass, order and latency
+     - ``dv/tb/det/det_tests.txt`` (``make test-det``)
+   * - nnp
+     - the noise predictor (als_nnp)
+     - cleaned steps against the model, order, exactly-once and depth
+     - ``dv/tb/nnp/nnp_tests.txt`` (``make test-nnp``)
+   * - itr
+     - the timing loop (als_itr)
+     - interpolated samples, kinds, bins and slips against the model, case by case
+     - cases inside the testbench; ``acq_max_gain`` runs alone (``make test-itr``)
+
+Each line of a test list gives the test name and its seed, and the top-level list also a cycle budget.
+A test passes only on its own ``SUMMARY PASS`` line. A failing test that is listed in
+``dv/tests/known_failures.txt`` is reported as a known failure, and every other failure fails the target.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - stimulus
+   * - ``zero_noise``
+     - two full sectors back to back at zero noise and zero offset
+   * - ``zero_noise_offset``
+     - two full sectors back to back at zero noise and +2x10^-4
+   * - ``random_noise``
+     - one full sector with the default noise at +2x10^-4
+   * - ``backpressure``
+     - two reads truncated after 4,000 data bits, random stalls on track 1, bursts on track 2, gaps in
+       the known data
+   * - ``overflow``
+     - four truncated reads with the sinks stalled past the output buffers
+   * - ``reads``
+     - four reads truncated after 2,000 data bits, 200 cycles apart
+   * - ``reset_traffic``
+     - reset in the data field of the first of three truncated reads
+   * - ``lms_dd``
+     - decision-directed LMS over two full sectors with noise at +5x10^-4
+   * - ``lms_kd_miss``
+     - known-data LMS over three sectors, track 1 misses the mark of the second
+   * - ``kd_underrun``
+     - known-data LMS with the track-2 known data stalled in mid-sector
+   * - ``regs``
+     - register and bank accesses with every PSLVERR case of the register map
+   * - ``swap_skew``
+     - three sectors at -5x10^-4 with swaps in track 1's data field and in the skew between the tracks
+   * - ``zero_bank``
+     - one sector with an all-zero perceptron
+   * - ``all_transition``
+     - two sectors of 1010 data at zero noise
+   * - ``ber_short``
+     - two sectors of the media-noise channel at 30 dB
+   * - ``slip_pairing_pos``, ``slip_pairing_neg``
+     - zero noise at +5x10^-4 and -5x10^-4 with strong cross taps
+   * - ``wrap_parked``
+     - one sector with track 2 parked on the wrap boundary at zero offset
+   * - ``reads_limit``
+     - 16 full sectors in one read at +5x10^-4, then two one-sector reads
+   * - ``sat_counts``, ``sat_deep``
+     - one truncated read with the reader gain into the ADC limits
+
+Coverage
+--------
+
+``make coverage`` builds the four testbenches again with Verilator line and user coverage
+(``--coverage-line --coverage-user``) under ``$(BUILD)/cov``, runs every test of the four lists, known
+failures included, and merges the data files with ``verilator_coverage``. A test that fails still counts
+towards coverage, and its pass or fail is reported as in the plain test targets. The BER list is not run.
+
+Verilator keeps lines and branches apart. A line point marks a block of procedural statements or a case
+item, and it names the source lines it spans. A branch point marks one arm of an ``if`` or of a
+conditional operator. Continuous assignments carry no line point, so their conditional operators are
+counted as branches only. ``dv/cov/cov_report.py`` reads the merged file and counts only files under
+``rtl/``. A line is covered when every block that spans it ran at least once in some instance, and a
+branch is covered when its arm was taken in some instance. Points of the testbenches, the model and the
+checkers are not counted.
+
+The target fails when lines or branches are below 90% in total, when a data file is missing, when a line
+of the merged file cannot be parsed, when a failure is not a known one, or when a cover point was never
+hit. Exclusions are listed in ``dv/cov/exclusions.txt``, one per line with its reason. An exclusion that no
+longer matches a point fails the target.
+
+Cover points
+------------
+
+The cover properties of ``dv/sva/als_cover.sv`` name the cases that the requirements and the design
+review single out. They are bound to the units and read their ports and a few internal signals. A point
+of the detector counts when either pass hits it, and a point that is instantiated per lane counts when
+either lane hits it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - cover point
+     - hit when
+   * - ``slip2_mid_window``, ``slip1_mid_window``
+     - a track-2 (track-1) slip step enters the detector at window positions 1 to 62
+   * - ``slip2_window_edge``, ``slip1_window_edge``
+     - a slip step is the first or the last step of a window
+   * - ``slip2_last_bit``, ``slip1_last_bit``
+     - a slip step carries its advancing track's last bit of a sector
+   * - ``slip2_warm_up``, ``slip1_warm_up``
+     - a slip step lies in the first 32 steps of a window other than the first of its read, which the
+       previous window's engine runs in its backward warm-up
+   * - ``three_steps_formed``
+     - the step former forms three steps in one cycle
+   * - ``step_fifo_high_water``
+     - the step FIFO holds at least 320 records, the surplus that the read-length limit allows
+   * - ``step_fifo_overrun``
+     - the step FIFO overruns
+   * - ``sync_miss_track1``, ``sync_miss_track2``
+     - a sync mark is not found in its window
+   * - ``truncated_track1``, ``truncated_track2``
+     - the read gate falls inside a sector
+   * - ``kd_underrun_track1``, ``kd_underrun_track2``
+     - the known-data FIFO is empty when a bit is needed with known-data LMS enabled
+   * - ``lock_loss``
+     - the track-2 loop is not locked at the sync mark
+   * - ``stall_track1``, ``stall_track2``
+     - a stream holds tvalid while tready is low
+   * - ``stall_tlast_track1``, ``stall_tlast_track2``
+     - the stalled beat carries tlast
+   * - ``late_track1``, ``late_track2``
+     - a beat leaves late
+   * - ``drop_track1``, ``drop_track2``
+     - a beat is dropped by the overflow rule
+   * - ``end_drop_track1``, ``end_drop_track2``
+     - a sector end is counted while a tlast beat is held
+   * - ``error_unmapped_read``, ``error_unmapped_write``
+     - an access to an unmapped address outside the capture window
+   * - ``error_partial_write``
+     - a write with any strobe low
+   * - ``error_write_active_bank``, ``error_write_draining_bank``
+     - a full write to a bank word of the active or of the draining bank
+   * - ``error_capture_write``, ``error_capture_read``
+     - a write or a read of the capture window
+   * - ``error_returned``
+     - PSLVERR is returned
+   * - ``swap_between_reads``, ``swap_in_read``
+     - a swap is applied with the read gate low, or in a read between the data fields of both tracks
+   * - ``swap_written_while_pending``
+     - SWAP is written while a swap is pending
+   * - ``swap_waits_for_drain``
+     - a swap is pending while the other bank drains
+   * - ``swap_held_by_write``
+     - a swap that could apply waits for an APB write to the other bank
+   * - ``drain_ends_new_bank``, ``drain_ends_idle``
+     - draining ends on the first step of the new bank leaving pass 2, or on the empty pipeline
+   * - ``lms_update_bank0``, ``lms_update_bank1``
+     - the equalizer applies an LMS update to bank 0 or bank 1
+   * - ``reset_in_read``
+     - reset is asserted while the read gate is high
+   * - ``apb_first_cycle_after_reset``, ``kd_first_cycle_after_reset``, ``samples_first_cycle_after_reset``
+     - an APB access, known data or a reader sample arrives in the first cycle after the synchronized
+       reset is released
+
+The unit checkers add ``c_lms_step`` (an LMS update), ``c_three_samples`` and ``c_one_sample`` (three or
+one track-2 samples in an intake cycle) of the equalizer and ``c_slip2``, ``c_slip1`` and
+``c_three_samples`` of the timing loop.
