@@ -149,6 +149,9 @@ def main():
         total = [a + b for a, b in zip(total, figures)]
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
+    silent = sorted({fields["f"] for fields, _ in points if fields["f"].startswith("rtl/")} - set(files))
+    if silent:
+        print(f"rtl files with no line or branch point left: {' '.join(silent)}")
     print(f"total rtl lines {total[0]}/{total[1]} {line_percent:.1f}%  "
           f"branches {total[2]}/{total[3]} {branch_percent:.1f}%")
 

@@ -23,12 +23,12 @@ module als_det_cover (
 
   // window after the first of its read, per lane
   always_comb begin
-    rec[0] = step_i[0+:RecW];
-    rec[1] = step_i[RecW+:RecW];
-    vld[0] = step_vld_i[0];
-    vld[1] = step_vld_i[1] && step_vld_i[0];
-    pos[0] = pos0;
-    pos[1] = pos1;
+    rec[0]   = step_i[0+:RecW];
+    rec[1]   = step_i[RecW+:RecW];
+    vld[0]   = step_vld_i[0];
+    vld[1]   = step_vld_i[1] && step_vld_i[0];
+    pos[0]   = pos0;
+    pos[1]   = pos1;
     later[0] = rec[0][SorBit] ? 1'b0 : (pos0 == 6'd0 ? 1'b1 : later_q);
     later[1] = rec[1][SorBit] ? 1'b0 : (pos1 == 6'd0 ? 1'b1 : later[0]);
   end

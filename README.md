@@ -40,7 +40,7 @@ header `sw/als_regs.h`.
 
 ## Running
 
-`make ci` runs lint, the tests, elaboration and the mutants of every unit in the table.
+`make ci` runs lint, the tests, elaboration, the mutants of every unit in the table and coverage.
 `.ci/run` installs what is missing and calls it.
 
 | target | what it runs |
@@ -51,6 +51,7 @@ header `sw/als_regs.h`.
 | `make mutants-ci` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against the one test its row names |
 | `make mutants` | every row of the table |
 | `make mutant-proofs` | equivalence proofs of the rows listed in `dv/mutants/equivalent.tsv` |
+| `make coverage` | coverage builds of the four testbenches, every test of their lists, line, branch and cover-point figures of `rtl/` (`doc/verification.rst`) |
 | `make ber` | pass-1, pass-2 and twin BER of the RTL at three SNRs over six sectors per track, outside `ci` |
 | `make train-nnp` | perceptron training, which rewrites `dv/tests/cases/nnp_bank.txt` and `nnp_float.txt` |
 | `make synth` | ORFS synthesis of the full design on ASAP7 at the slow corner, outside `ci` (needs `FLOW_HOME`) |
