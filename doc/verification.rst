@@ -105,10 +105,21 @@ counted as branches only. ``dv/cov/cov_report.py`` reads the merged file and cou
 branch is covered when its arm was taken in some instance. Points of the testbenches, the model and the
 checkers are not counted.
 
-The target fails when lines or branches are below 90% in total, when a data file is missing, when a line
-of the merged file cannot be parsed, when a failure is not a known one, or when a cover point was never
-hit. Exclusions are listed in ``dv/cov/exclusions.txt``, one per line with its reason. An exclusion that no
-longer matches a point fails the target.
+The report gives the figures per file, per unit (the folder under ``rtl/``) and in total, and
+``--list-missed`` adds every line and branch that was not covered. The target fails when lines or branches
+are below 90% in total, when a data file is missing, when a line of the merged file cannot be parsed,
+when a test failure is not a known one, or when a cover point was never hit.
+
+Exclusions are listed in ``dv/cov/exclusions.txt``, one per line with its reason. A line exclusion removes
+every line and branch point of that source line, and a cover exclusion removes one cover point. Only code
+that no legal stimulus can reach is excluded, such as the body of a constant function that runs only at
+elaboration or the default arm of a case that lists every value. An exclusion that no longer matches a
+point fails the target.
+
+The coverage builds use their own ``main`` (``dv/cov/cov_main.cpp``) in place of Verilator's. Verilator's
+main aborts on a failed assertion or ``$fatal`` before it writes the coverage data, so a failing test
+would lose its data. The replacement ends the run at the same point, writes the data and returns a
+non-zero status.
 
 Cover points
 ------------

@@ -83,6 +83,7 @@ timing-error word and pass-1 step with the bit-exact model.
 | channel self-test | 14 of 14 checks | `make test-chan` |
 | mutants, deliberate test bugs applied to copies | 30 rows: 22 killed, 4 proved equivalent (M17, M18, M23, M30), 2 waived with reasons (M4, M27), 2 open survivors (M21, M22) | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of the design without the noise predictor and pass 2 | 876,660 cells, 118,068 um2, worst setup slack +135.5 ps at the slow corner before placement, 2 h 10 min | the flow of `make synth`, started by hand |
+| coverage of `rtl/`, every test of the top, det, nnp and itr lists, known failures included | lines 1,144 of 1,167 (98.0%), branches 764 of 770 (99.2%), against 90%; 45 of 55 cover points hit (known issues); per unit: csr 95.9% / 97.9%, det 99.3% / 100%, eq 95.6% / 100%, frm 98.8% / 98.3%, itr 95.1% / 100%, nnp 100% / 100%, out 100% / 98.5%, common 100% / 100% (lines / branches) | `make coverage` |
 | full `.ci/run` on a clean clone with an empty HOME | passes in 12 min 48 s on 8 cores (lint, test, elab, 30 mutants) | `.ci/run` |
 
 The BER tests use the media-noise channel (jitter 0.10, AR 0.5, +2x10^-4) on evaluation seeds 41, 42 and
@@ -132,6 +133,19 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
   a reset takes about 1,400 cycles of APB writes.
 - `test-model`: the model's own least-squares fallback bank, with target (16, 2), misses track-2 lock at
   -5x10^-4 because the default tracking gains assume a target energy of about 1,700.
+- `make coverage`, and with it `make ci`, fails on 10 cover points that no test hits.
+  `step_fifo_high_water`: the long read of `reads_limit` never leaves 320 records in the step FIFO, the
+  surplus of the read-length limit. `step_fifo_overrun`: no test reads past the limit. `kd_underrun_track1`:
+  `kd_underrun` stalls only track-2 known data. `stall_tlast_track1` and `stall_tlast_track2`: no sink
+  stalls on a tlast beat. `error_write_draining_bank`: `regs` writes to the active bank only.
+  `swap_written_while_pending`, `swap_waits_for_drain` and `swap_held_by_write`: the swap rows of the
+  interface manual's table of meeting requests are not tested. `lms_update_bank0`: every LMS test adapts
+  bank 1, which the set-up swap makes active.
+- Not covered by any test: writes to LATENCY, DET, LOOP, PREEQ and LMS (the tests keep their reset values),
+  the clamp arms of the timing-error words in als_eq_te, als_frm_ted and als_itr_ted and of the loop word in
+  als_itr_loop, counter saturation, a read whose last step is a window's first, the track-2 queue clamp in
+  als_frm_form, one spill case in als_out_pack and a backward warm-up start from idle in als_det_engine
+  (`dv/cov/cov_report.py --list-missed` on `$(BUILD)/cov/merged.dat` lists them).
 - Not done yet: a read past the read-length limit, a per-beat latency histogram, track-2 lock time and
-  RMS phase error measured on the RTL, the per-port reset rules beyond `reset_traffic`, coverage, formal
+  RMS phase error measured on the RTL, the per-port reset rules beyond `reset_traffic`, formal
   proofs and layout.
