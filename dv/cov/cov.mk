@@ -14,7 +14,7 @@ COV_NNP_BIN := $(COV_BUILD)/nnp/obj/Vals_nnp_tb
 
 .PHONY: coverage cov-build
 
-# same sources and flags as the plain testbenches, plus the cover checker on the top
+# same sources and flags as the plain testbenches
 $(COV_TOP_BIN): $(COV_MAIN) $(TOP_TB_SRC) $(TOP_BUILD)/libals_top_model.a $(RTL_F) $(SVA_F) dv/model/als_model_dpi.svh \
                 $(wildcard rtl/*/*.v rtl/*/*.f rtl/include/*.vh dv/sva/*.sv)
 	@mkdir -p $(COV_BUILD)/top/obj
