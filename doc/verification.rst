@@ -96,6 +96,8 @@ Coverage
 (``--coverage-line --coverage-user``) under ``$(BUILD)/cov``, runs every test of the four lists, known
 failures included, and merges the data files with ``verilator_coverage``. A test that fails still counts
 towards coverage, and its pass or fail is reported as in the plain test targets. The BER list is not run.
+The coverage builds are separate from the plain ones, so ``make ci`` runs every test list twice, once in
+``make test`` and once here.
 
 Verilator keeps lines and branches apart. A line point marks a block of procedural statements or a case
 item, and it names the source lines it spans. A branch point marks one arm of an ``if`` or of a

@@ -83,7 +83,7 @@ timing-error word and pass-1 step with the bit-exact model.
 | channel self-test | 14 of 14 checks | `make test-chan` |
 | mutants, deliberate test bugs applied to copies | 30 rows: 22 killed, 4 proved equivalent (M17, M18, M23, M30), 2 waived with reasons (M4, M27), 2 open survivors (M21, M22) | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of the design without the noise predictor and pass 2 | 876,660 cells, 118,068 um2, worst setup slack +135.5 ps at the slow corner before placement, 2 h 10 min | the flow of `make synth`, started by hand |
-| coverage of `rtl/`, every test of the top, det, nnp and itr lists, known failures included | lines 1,144 of 1,167 (98.0%), branches 764 of 770 (99.2%), against 90%; 45 of 55 cover points hit (known issues); per unit: csr 95.9% / 97.9%, det 99.3% / 100%, eq 95.6% / 100%, frm 98.8% / 98.3%, itr 95.1% / 100%, nnp 100% / 100%, out 100% / 98.5%, common 100% / 100% (lines / branches) | `make coverage` |
+| coverage of `rtl/`, every test of the top, det, nnp and itr lists, known failures included | lines 1,144 of 1,167 (98.0%), branches 764 of 770 (99.2%), against 90%; 45 of 55 cover points hit (known issues); per unit: csr 95.9% / 97.9%, det 99.3% / 100%, eq 95.6% / 100%, frm 98.8% / 98.3%, itr 95.1% / 100%, nnp 100% / 100%, out 100% / 98.5%, common 100% / 100% (lines / branches); run time on 2 cores of a shared machine: 11 min 38 s for the four builds one at a time, 2 min 52 s for the 54 runs at `-j2` | `make coverage` |
 | full `.ci/run` on a clean clone with an empty HOME | passes in 12 min 48 s on 8 cores (lint, test, elab, 30 mutants) | `.ci/run` |
 
 The BER tests use the media-noise channel (jitter 0.10, AR 0.5, +2x10^-4) on evaluation seeds 41, 42 and
