@@ -112,11 +112,11 @@ The report gives the figures per file, per unit (the folder under ``rtl/``) and 
 are below 90% in total, when a data file is missing, when a line of the merged file cannot be parsed,
 when a test failure is not a known one, or when a cover point was never hit.
 
-Exclusions are listed in ``dv/cov/exclusions.txt``, one per line with its reason. A line exclusion removes
-every line and branch point of that source line, and a cover exclusion removes one cover point. Only code
-that no legal stimulus can reach is excluded, such as the body of a constant function that runs only at
-elaboration or the default arm of a case that lists every value. An exclusion that no longer matches a
-point fails the target.
+Exclusions are listed in ``dv/cov/exclusions.txt``, one per line with its reason. A line exclusion
+removes every line and branch point of that source line, and a cover exclusion removes the cover points
+of that name. Only code that no legal stimulus can reach is excluded, such as the body of a constant
+function that runs only at elaboration or the default arm of a case that lists every value. An exclusion
+that no longer matches a point fails the target.
 
 The coverage builds use their own ``main`` (``dv/cov/cov_main.cpp``) in place of Verilator's. Verilator's
 main aborts on a failed assertion or ``$fatal`` before it writes the coverage data, so a failing test
