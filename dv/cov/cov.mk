@@ -90,5 +90,5 @@ coverage: $(COV_DAT)
 	    echo "KNOWN FAIL $$name"; else echo "FAIL $$name"; failed=1; fi; \
 	done; \
 	verilator_coverage -write $(COV_BUILD)/merged.dat $(COV_DAT) || failed=1; \
-	python3 $(COV_REPORT) $(COV_BUILD)/merged.dat $(COV_EXCLUDE) || failed=1; \
+	python3 $(COV_REPORT) $(COV_BUILD)/merged.dat $(COV_EXCLUDE) --known dv/tests/known_failures.txt || failed=1; \
 	exit $$failed

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Line, branch and cover-point figures of rtl/ from a merged Verilator coverage file.
 
-usage: cov_report.py MERGED_DAT EXCLUSIONS [--list-missed]
+usage: cov_report.py MERGED_DAT EXCLUSIONS [--known FILE] [--list-missed]
 """
 import re
 import sys
@@ -74,14 +74,28 @@ def read_exclusions(path):
     return lines, covers
 
 
+def read_known(path):
+    """cover points listed as known misses, one "cover NAME" line each"""
+    names = set()
+    with open(path) as handle:
+        for line in handle:
+            words = line.split("#")[0].split()
+            if len(words) == 2 and words[0] == "cover":
+                names.add(words[1])
+    return names
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
 def main():
     if len(sys.argv) < 3:
-        fail("usage: cov_report.py MERGED_DAT EXCLUSIONS [--list-missed]")
+        fail("usage: cov_report.py MERGED_DAT EXCLUSIONS [--known FILE] [--list-missed]")
     list_missed = "--list-missed" in sys.argv[3:]
+    known_misses = set()
+    if "--known" in sys.argv[3:]:
+        known_misses = read_known(sys.argv[sys.argv.index("--known") + 1])
     points = read_points(sys.argv[1])
     excluded_lines, excluded_covers = read_exclusions(sys.argv[2])
     used_lines = set()
@@ -164,6 +178,10 @@ def main():
             state = "excluded"
         elif count:
             state = "hit"
+            if name in known_misses:
+                print(f"coverage: {name} is listed as a known miss but was hit")
+        elif name in known_misses:
+            state = "KNOWN"
         else:
             state = "MISSED"
             cover_missed.append(name)
