@@ -40,7 +40,8 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - Capture at two steps per cycle into one single-port SRAM lost every other step.
      - serious
      - Two 2,048 x 39 single-port macros, one per issue lane.
-     - planned: capture of 4,096 steps across a slip, read back over APB
+     - ``capture_slip`` top-level test (capture armed before a read at +5x10^-4, 4,096 steps with slip
+       steps read back over APB and compared with the model, reads refused while filling)
    * - R4
      - A bank swap with a new target left the FIR coefficients equalized to the old target, and an APB
        coefficient write could be overwritten by a delayed LMS update.
@@ -48,7 +49,9 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - Coefficients are banked with the target and weights, the bank bit travels with every sample, LMS
        writes only its samples' bank, and an APB write to a bank in use gets PSLVERR.
      - ``regs`` top-level test (PSLVERR and no effect on a write to the active bank); ``swap_skew``
-       top-level test (two swaps between back-to-back sectors with different targets, bit-exact)
+       top-level test (two swaps between back-to-back sectors with different targets, bit-exact);
+       ``swap_weights`` top-level test (the same swaps with banks that differ in FIR taps, target and
+       perceptron weights, and writes to the draining bank refused with no effect)
    * - R5
      - After a sync miss or a truncated sector nothing consumed the rest of that sector's known bits, so
        every later sector trained against the wrong bits.
@@ -56,7 +59,8 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - Per-track known-data streams with a first-of-sector flag; the rest of the sector is discarded up to
        the next flag.
      - ``lms_kd_miss`` top-level test (known-data LMS, track 1 misses the mark of the second of three
-       sectors, and the third trains on its own known bits)
+       sectors, and the third trains on its own known bits); ``kd_underrun`` and ``sticky_events``
+       top-level tests (underruns, misses and truncated sectors on both tracks in known-data LMS)
    * - R6
      - Pass 1 gave no LLRs for look-ahead steps, so the alignment FIFOs slipped by 32 entries per span and
        pass 2's last window waited forever.
@@ -99,7 +103,8 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - Known data at one bit per cycle per track cannot feed two bits per cycle.
      - minor
      - Two bits per beat and a 64-bit FIFO per track filled ahead.
-     - planned: known-data LMS over a full sector at +5x10^-4
+     - ``lms_kd_fast`` top-level test (known-data LMS over two full sectors at +5x10^-4, every data bit's
+       known bit valid and equal to the written bit, no underrun)
    * - N1
      - The track-1 sample needs the track-2 bit after its partner (at tau = 0.9 its largest cross term is
        0.9 c0 b[j+1]), which a step adding a[k] and b[j] does not hold. The model and the RTL shared the

@@ -48,6 +48,9 @@ int als_mdl_frame_state(void *m, int track);
    a bank bit the model does not predict */
 int als_mdl_active_bank(void *m);
 int als_mdl_capture_built(void);
+/* capture model on (1) or off (0) for this handle, whatever the build default */
+void als_mdl_capture_enable(void *m, int on);
+int als_mdl_capture_on(void *m);
 
 /* detector pass alone
    the 32 look-ahead steps after the last window leave with zero LLRs */

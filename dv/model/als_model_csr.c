@@ -28,10 +28,12 @@ static const int counter_hi[CNT_NUM] = {4, 4, 24, 24};
 void als_csr_reset(als_csr_t *r)
 {
     int i;
+    int cap_enable = r->cap_enable;
 
     for (i = 0; i < CNT_NUM; i++)
         free(r->counter[i].events);
     memset(r, 0, sizeof(*r));
+    r->cap_enable = cap_enable;
     r->latency = 590;
     r->frame = 0x12800040u;
     r->sync[0] = 0x1ACFFC1Du;
@@ -166,12 +168,20 @@ static void counter_clear(als_counter_t *k, int64_t q)
     k->count = n;
 }
 
-/* capture of issued steps from the first track-1 data bit 0 after arming */
+static int cap_built(const als_csr_t *r) { return r->cap_enable ? r->cap_enable == 1 : ALS_MODEL_CAPTURE; }
+
+/* capture of issued steps from the first track-1 data bit 0 after arming; a read's first step arms it
+   again, so one capture never spans two reads */
 void als_csr_capture(als_csr_t *r, const als_step_t *s)
 {
     uint64_t rec;
 
-    if (r->cap_state == CAP_ARMED && (s->lo >> SR_FIRST1 & 1) && (s->lo & 3u) != ALS_ST_SLIP2) {
+    if ((r->cap_state == CAP_ARMED || r->cap_state == CAP_RUN) && (s->lo >> SR_SOR & 1)) {
+        r->cap_state = CAP_ARMED;
+        r->cap_count = 0;
+        return;
+    }
+    if (r->cap_state == CAP_ARMED && (s->lo >> SR_FIRST1 & 1)) {
         if (s->cycle >= r->cap_arm) {
             r->cap_state = CAP_RUN;
             r->cap_start = s->cycle;
@@ -205,18 +215,16 @@ static void capture_access(als_csr_t *r, int64_t p, int word, int write, uint32_
 
     *value = 0;
     *mask = 0;
-    if (write || !ALS_MODEL_CAPTURE) {
+
+    /* refused unless done: idle, armed and filling are certain, and the model's arming is certain */
+    if (write || !cap_built(r) || r->cap_state == CAP_IDLE || r->cap_state == CAP_ARMED ||
+        (r->cap_state == CAP_RUN && !r->cap_uncertain)) {
         *err = 1;
         *mask = 0xFFFFFFFFu;
         return;
     }
     if (r->cap_uncertain) {
         *err = -1;
-        return;
-    }
-    if (r->cap_state == CAP_RUN) {
-        *err = p >= r->cap_start + ISSUE_SLACK ? 1 : -1;
-        *mask = *err == 1 ? 0xFFFFFFFFu : 0;
         return;
     }
     if (r->cap_state == CAP_DONE && !cap_settled(r, p)) {
@@ -400,7 +408,10 @@ void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t
                 r->swap_pending = 1;
                 r->swap_from = p + 1;
             }
-            if (ALS_MODEL_CAPTURE && (data & 8u) && (r->cap_state == CAP_IDLE || r->cap_state == CAP_DONE)) {
+            /* arming in the cycles around the done point has an outcome the model cannot time */
+            if (cap_built(r) && (data & 8u) && r->cap_state == CAP_DONE && !cap_settled(r, p))
+                r->cap_uncertain = 1;
+            else if (cap_built(r) && (data & 8u) && (r->cap_state == CAP_IDLE || r->cap_state == CAP_DONE)) {
                 r->cap_state = CAP_ARMED;
                 r->cap_arm = p;
                 r->cap_uncertain = 0;
@@ -422,11 +433,11 @@ void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t
         for (i = 0; i < 2; i++)
             if (r->bank_state[i] == ALS_BK_DRAINING && p >= r->drain_min)
                 uncertain = 1;
-        int cap_open = (r->cap_state == CAP_RUN && p < r->cap_start + ISSUE_SLACK) ||
-                       (r->cap_state == CAP_DONE && !cap_settled(r, p)) || r->cap_uncertain;
+        int cap_open = (r->cap_state == CAP_DONE && !cap_settled(r, p)) || r->cap_uncertain;
+        int cap_busy = r->cap_state == CAP_ARMED || r->cap_state == CAP_RUN;
         *value = ((uint32_t)r->active << 2) | ((uint32_t)r->swap_pending << 3) | ((uint32_t)r->bank_state[0] << 4) |
                  ((uint32_t)r->bank_state[1] << 6) | ((uint32_t)fs1 << 10) | ((uint32_t)fs2 << 12) |
-                 (r->cap_state == CAP_RUN ? 0x100u : 0u) | (r->cap_state == CAP_DONE ? 0x200u : 0u);
+                 (cap_busy ? 0x100u : 0u) | (r->cap_state == CAP_DONE ? 0x200u : 0u);
         *mask = ~(0x3u | (uncertain ? 0xF0u : 0u) | (cap_open ? 0x300u : 0u) | (r->swap_unsure ? 0xFCu : 0u));
         break;
     }
@@ -543,4 +554,16 @@ int als_mdl_apb_write_strb_err(void *h, int addr, int strobe)
     if ((strobe & 15) != 15)
         return 1;
     return als_mdl_apb_write_err(h, addr);
+}
+
+void als_mdl_capture_enable(void *h, int on)
+{
+    als_model_t *m = (als_model_t *)h;
+    m->csr.cap_enable = on ? 1 : 2;
+}
+
+int als_mdl_capture_on(void *h)
+{
+    als_model_t *m = (als_model_t *)h;
+    return cap_built(&m->csr);
 }

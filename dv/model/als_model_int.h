@@ -268,6 +268,7 @@ typedef struct {
     int64_t lms_last[2];
     als_sticky_t sticky[STK_NUM];
     als_counter_t counter[CNT_NUM];
+    int cap_enable;
     int cap_state;
     int cap_uncertain;
     int cap_valid;

@@ -63,3 +63,45 @@ unsigned als_regs_sticky_under(int track)
 {
     return track == 1 ? ALS_STICKY_UNDER1 : ALS_STICKY_UNDER2;
 }
+
+/* sticky bits in register order, so the testbench names each bit through the header */
+static const unsigned als_regs_sticky_table[] = {
+    ALS_STICKY_SAT1,    ALS_STICKY_SAT2,    ALS_STICKY_GAP,     ALS_STICKY_MISS1,  ALS_STICKY_MISS2,
+    ALS_STICKY_TRUNC1,  ALS_STICKY_TRUNC2,  ALS_STICKY_LATE1,   ALS_STICKY_LATE2,  ALS_STICKY_OVERRUN,
+    ALS_STICKY_OVFL1,   ALS_STICKY_OVFL2,   ALS_STICKY_UNDER1,  ALS_STICKY_UNDER2, ALS_STICKY_LOCKLOSS,
+};
+
+static const char *const als_regs_sticky_names[] = {
+    "SAT1", "SAT2", "GAP", "MISS1", "MISS2", "TRUNC1", "TRUNC2", "LATE1",
+    "LATE2", "OVERRUN", "OVFL1", "OVFL2", "UNDER1", "UNDER2", "LOCKLOSS",
+};
+
+int als_regs_sticky_count(void)
+{
+    return (int)(sizeof als_regs_sticky_table / sizeof als_regs_sticky_table[0]);
+}
+
+unsigned als_regs_sticky_mask(int index)
+{
+    return als_regs_sticky_table[index];
+}
+
+const char *als_regs_sticky_name(int index)
+{
+    return als_regs_sticky_names[index];
+}
+
+int als_regs_capture_lo(int step)
+{
+    return (int)ALS_CAPTURE_LO(step);
+}
+
+int als_regs_capture_hi(int step)
+{
+    return (int)ALS_CAPTURE_HI(step);
+}
+
+unsigned als_regs_ctrl_cap_arm(void)
+{
+    return ALS_CTRL_CAP_ARM;
+}

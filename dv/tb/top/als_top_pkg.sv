@@ -511,6 +511,7 @@ package als_top_pkg;
     longint late_limit = 10;
     bit late_bound = 0;
     longint ready_window = 8;
+    bit timing_check = 1;
     written_check written;
 
     function new(int stream_track);
@@ -534,6 +535,8 @@ package als_top_pkg;
              seen.appear,
              expected.due
              ));
+      // late beats leave at a time the model does not give, so only their order is checked
+      if (!timing_check) return;
       target = expected.due;
       if (track == 2 && seen.previous + 1 > target) target = seen.previous + 1;
       if (seen.previous < target && ready_over(target - ready_window, target)) begin

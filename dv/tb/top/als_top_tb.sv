@@ -183,6 +183,7 @@ module als_top_tb;
   int slip_kind = 0;
   int lock_threshold = -1;
   int miss1_sector = -1;
+  int miss2_sector = -1;
   longint stall_resume = -1;
 
   // intake cycle now on the ports, -1 in reset
@@ -320,7 +321,7 @@ module als_top_tb;
       bit expected_error = write_error(apb_current.addr, apb_current.strobe);
       apb_writes++;
       write_done_cycle = cycle;
-      if (pslverr_o !== expected_error)
+      if (apb_current.model_check && pslverr_o !== expected_error)
         fail($sformatf(
              "apb write %04h strobes %01h pslverr %0b, expected %0b",
              apb_current.addr,
@@ -562,6 +563,7 @@ module als_top_tb;
         if (!gate_now) reads_started++;
       end
     end
+    regs_drive_adjust(gate);
     gate_now = gate;
     adc_valid_i <= adc_valid_now;
     adc_r1_i <= {r1_now[1][6:0], r1_now[0][6:0]};
@@ -721,10 +723,12 @@ module als_top_tb;
         if (known1 != null) known1.firsts.push_back(first);
         pass1.firsts[0].push_back(first);
       end
-      written2.sectors.push_back(expected2);
-      pass1.firsts[1].push_back(first);
+      if (sector != miss2_sector) begin
+        written2.sectors.push_back(expected2);
+        pass1.firsts[1].push_back(first);
+        if (known2 != null) known2.firsts.push_back(first);
+      end
       planned.push_back(expected1);
-      if (known2 != null) known2.firsts.push_back(first);
       kd1.add_sector(
           chan, 1, first,
           expected1.count + 64 > SECTOR_DATA_BITS ? SECTOR_DATA_BITS : expected1.count + 64);
@@ -739,7 +743,8 @@ module als_top_tb;
     for (int sector = 0; sector < count; sector++) begin
       als_chan_write_sector(chan, 1, PREAMBLE_BITS, sector == miss1_sector ? BAD_MARK : SYNC_MARK,
                             data_bits, data_pattern);
-      als_chan_write_sector(chan, 2, PREAMBLE_BITS, SYNC_MARK, data_bits, data_pattern);
+      als_chan_write_sector(chan, 2, PREAMBLE_BITS, sector == miss2_sector ? BAD_MARK : SYNC_MARK,
+                            data_bits, data_pattern);
     end
   endtask
 
@@ -1348,8 +1353,12 @@ module als_top_tb;
         note = "reset values, apb errors, w1c and wc after a read that misses both marks";
       end
       default: begin
-        fail($sformatf("unknown test %s", test_name));
-        conclude(0);
+        bit known;
+        regs_configure(known);
+        if (!known) begin
+          fail($sformatf("unknown test %s", test_name));
+          conclude(0);
+        end
       end
     endcase
     stream1.late_bound = sink1.mode == SINK_ALWAYS && !overflow_test;
@@ -1727,6 +1736,7 @@ module als_top_tb;
     foreach (loaded_bank[offset]) begin
       int unsigned value = loaded_bank[offset];
       if (offset == 'h100) for (int tap = 0; tap < 4; tap++) value[8*tap+:8] = value[8*tap+:8] + 8'd1;
+      value = regs_bank0_value(offset, value);
       apb_post(1, BANK0_BASE + offset, value);
     end
     apb_drain();
@@ -1761,7 +1771,10 @@ module als_top_tb;
       if (bank_state(status, new_bank) != BANK_ACTIVE)
         fail($sformatf("bank %0d active in status %08h without its active state", new_bank, status));
       case (bank_state(status, old_bank))
-        BANK_DRAINING: draining_seen = 1;
+        BANK_DRAINING: begin
+          draining_seen = 1;
+          regs_draining_probe(old_bank);
+        end
         BANK_FREE: free_seen = 1;
         default: fail($sformatf("bank %0d in state %0d after the swap", old_bank, bank_state(status, old_bank)));
       endcase
@@ -1833,6 +1846,8 @@ module als_top_tb;
     check_bank_fields(banks2);
   endtask
 
+  `include "als_top_regs.svh"
+
   initial begin
     static int unsigned value = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "zero_noise";
@@ -1885,6 +1900,7 @@ module als_top_tb;
     if (overflow_test) plan_stall();
     if (test_name == "kd_underrun") plan_kd_stall();
     if (swap_test) run_swaps();
+    regs_during_run();
     if (reset_read >= 0) begin
       reset_at = cycle_of_index((windows[0].start + windows[0].stop) / 2) + LATENCY;
       while (cycle < reset_at) @(posedge clk);
@@ -1893,6 +1909,7 @@ module als_top_tb;
       @(negedge clk);
       rst_n = 1;
       apb_read(REG_ID, value);
+      regs_after_reset();
       load_bank();
     end
     wait_reads_done();
@@ -1905,6 +1922,7 @@ module als_top_tb;
       note = $sformatf("%s, %0d partial writes refused", note, partial_writes);
     end
     if (test_name == "sat_counts" || test_name == "sat_deep") check_sat_clears();
+    regs_final_checks();
     conclude(1);
   end
 

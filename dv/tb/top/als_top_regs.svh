@@ -1,0 +1,525 @@
+  // sticky bits, counters and the capture window through the software header
+  import "DPI-C" function int als_regs_sticky_count();
+  import "DPI-C" function int unsigned als_regs_sticky_mask(input int index);
+  import "DPI-C" function string als_regs_sticky_name(input int index);
+  import "DPI-C" function int als_regs_capture_lo(input int step);
+  import "DPI-C" function int als_regs_capture_hi(input int step);
+  import "DPI-C" function int unsigned als_regs_ctrl_cap_arm();
+  import "DPI-C" function void als_mdl_capture_enable(
+    input chandle handle,
+    input int on
+  );
+
+  localparam int STICKY_SAT1 = 0;
+  localparam int STICKY_SAT2 = 1;
+  localparam int STICKY_GAP = 2;
+  localparam int STICKY_MISS1 = 3;
+  localparam int STICKY_MISS2 = 4;
+  localparam int STICKY_TRUNC1 = 5;
+  localparam int STICKY_TRUNC2 = 6;
+  localparam int STICKY_LATE1 = 7;
+  localparam int STICKY_LATE2 = 8;
+  localparam int STICKY_OVERRUN = 9;
+  localparam int STICKY_UNDER1 = 12;
+  localparam int STICKY_UNDER2 = 13;
+  localparam int STICKY_LOCKLOSS = 14;
+  localparam int unsigned STATUS_T2_LOCK = 32'h1;
+  localparam int COUNTER_MAX = 65535;
+  localparam int FLOOD_CYCLES = 33000;
+  localparam longint GAP_CYCLES = 3;
+  localparam longint LATE_LATENCY = 100;
+  localparam int LOCK_POLL_CYCLES = 500;
+  localparam int COEFFICIENT_RAIL = 511;
+
+  // test options
+  int unsigned sticky_expected = 0;
+  int unsigned sticky_absent = 0;
+  bit flood_on = 0;
+  longint flood_counted = 0;
+  longint gap_from = -1;
+  longint gap_to = -1;
+  longint gaps_driven = 0;
+  bit kd_stall_both = 0;
+  bit reset_checks = 0;
+  bit reset_apb_held = 0;
+  bit reset_mid = 0;
+  longint reset_negedge_checks = 0;
+  bit swap_weights = 0;
+  bit drain_probe = 0;
+  longint drain_refused = 0;
+  longint drain_unsure = 0;
+  bit front_end_test = 0;
+  longint lock_polls = 0;
+  longint lock_misses = 0;
+  bit counter_test = 0;
+  bit capture_test = 0;
+  longint capture_busy_reads = 0;
+  localparam int CAPTURE_STEPS = 4096;
+
+  function automatic int unsigned sticky_bit(int index);
+    return als_regs_sticky_mask(index);
+  endfunction
+
+  task automatic regs_configure(output bit known);
+    known = 1;
+    case (test_name)
+      "sticky_events": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        als_chan_set(chan, "gain", SAT_GAIN);
+        miss1_sector = 1;
+        miss2_sector = 2;
+        plan_short_reads(3, 3000, 200);
+        ctrl_mode = CTRL_LMS_EN | CTRL_LMS_KD;
+        lock_threshold = 0;
+        kd_stall_both = 1;
+        sticky_expected = sticky_bit(STICKY_SAT1) | sticky_bit(STICKY_SAT2) | sticky_bit(STICKY_GAP) |
+            sticky_bit(STICKY_MISS1) | sticky_bit(STICKY_MISS2) | sticky_bit(STICKY_TRUNC1) |
+            sticky_bit(STICKY_TRUNC2) | sticky_bit(STICKY_UNDER1) | sticky_bit(STICKY_UNDER2) |
+            sticky_bit(STICKY_LOCKLOSS);
+        sticky_absent = sticky_bit(STICKY_LATE1) | sticky_bit(STICKY_LATE2) | sticky_bit(STICKY_OVERRUN);
+        note = "three reads truncated after 3000 data bits, clipping gain, a sample gap, misses on both tracks, known-data stalls, lock threshold 0";
+      end
+      "sticky_late": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        plan_short_reads(1, 2000, 200);
+        LATENCY = LATE_LATENCY;
+        latency_set = 1;
+        stream1.timing_check = 0;
+        stream2.timing_check = 0;
+        sticky_expected = sticky_bit(STICKY_LATE1) | sticky_bit(STICKY_LATE2);
+        sticky_absent = sticky_bit(STICKY_OVERRUN);
+        note = $sformatf("one read truncated after 2000 data bits with LATENCY %0d, below the pipeline depth",
+                         LATE_LATENCY);
+      end
+      "counter_saturate": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        plan_short_reads(1, 2000, 200);
+        counter_test = 1;
+        note = $sformatf("one read truncated after 2000 data bits, then a read of %0d cycles of clipped samples",
+                         FLOOD_CYCLES);
+      end
+      "reset_sector": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        write_sectors(3, SECTOR_DATA_BITS);
+        add_read(0, 1, SECTOR_DATA_BITS, HEADER_SPAN + 4000, 1);
+        add_read(1, 1, SECTOR_DATA_BITS, sector_start(2, SECTOR_DATA_BITS) + 128, 0);
+        reset_read = 0;
+        reset_checks = 1;
+        note = "reset in the data field of a truncated read with an apb write held through it, then a full sector";
+      end
+      "swap_weights": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", -5.0e-4);
+        plan_full_sectors(SWAP_SECTORS);
+        banks1 = new(1);
+        banks2 = new(2);
+        swap_test = 1;
+        swap_weights = 1;
+        drain_probe = 1;
+        note = "three full sectors at -5e-4, banks differing in fir taps, target and perceptron weights, writes to the draining bank";
+      end
+      "lms_kd_fast": begin
+        als_chan_set(chan, "t2_offset", 5.0e-4);
+        known1 = new(chan, 1);
+        known2 = new(chan, 2);
+        plan_full_sectors(2);
+        ctrl_mode = CTRL_LMS_EN | CTRL_LMS_KD;
+        noisy_channel = 1;
+        sticky_absent = sticky_bit(STICKY_UNDER1) | sticky_bit(STICKY_UNDER2);
+        note = "known-data lms over two full sectors at +5e-4, default noise";
+      end
+      "all_transition_lms": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        data_pattern = CHAN_ALL_TRANSITION;
+        known1 = new(chan, 1);
+        known2 = new(chan, 2);
+        plan_full_sectors(2);
+        ctrl_mode = CTRL_LMS_EN | CTRL_LMS_KD;
+        front_end_test = 1;
+        // the detector's decisions on this pattern are the all_transition test's subject, so the written
+        // bits are counted here and not required
+        noisy_channel = 1;
+        sticky_absent = sticky_bit(STICKY_LOCKLOSS) | sticky_bit(STICKY_UNDER1) | sticky_bit(STICKY_UNDER2);
+        note = "two full sectors of 1010 data at +2e-4 with known-data lms, lock and coefficients checked";
+      end
+      "capture_slip": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 5.0e-4);
+        plan_short_reads(1, 6000, 200);
+        capture_test = 1;
+        als_mdl_capture_enable(model, 1);
+        note = "capture armed before a read truncated after 6000 data bits at +5e-4, read back in full";
+      end
+      default: known = 0;
+    endcase
+  endtask
+
+  // port values of the cycle now starting
+  task automatic regs_drive_adjust(inout bit gate);
+    // samples with the gate low are ignored, so the clipped samples form a read of their own
+    if (flood_on) begin
+      adc_valid_now = 1;
+      r1_now = '{63, 63};
+      r2_now = '{-64, -64};
+      gate = 1;
+      flood_counted++;
+    end
+    if (cycle >= gap_from && cycle < gap_to && gate) begin
+      adc_valid_now = 0;
+      gaps_driven++;
+    end
+  endtask
+
+  // events planned against the channel, which starts just before this
+  task automatic regs_during_run();
+    if (capture_test) begin
+      probe(0, CAPTURE_BASE, 0, 1);
+      apb_post(1, REG_CTRL, als_regs_ctrl_cap_arm());
+      apb_drain();
+      probe(0, REG_CTRL, 0, 0, als_regs_ctrl_cap_arm());
+      probe(0, als_regs_capture_hi(CAPTURE_STEPS - 1), 0, 1);
+      fork
+        capture_busy();
+      join_none
+    end
+    if (test_name == "sticky_events") begin
+      longint stall;
+      gap_from = cycle_of_index(windows[0].start) + 40;
+      gap_to = gap_from + GAP_CYCLES;
+      stall = cycle_of_index(HEADER_SPAN + 1000);
+      kd1.stall_from = stall;
+      kd1.stall_to = stall + KD_STALL_CYCLES;
+      kd2.stall_from = stall + 100;
+      kd2.stall_to = stall + 100 + KD_STALL_CYCLES;
+    end
+    if (front_end_test) fork
+      poll_lock();
+    join_none
+  endtask
+
+  // reads refused and a second arming ignored while the capture fills
+  task automatic capture_busy();
+    int unsigned status = 0;
+    longint at = cycle_of_index(HEADER_SPAN) + 800;
+    while (cycle < at) @(negedge clk);
+    apb_read(REG_STATUS, status);
+    if ((status & 32'h300) != 32'h100) fail($sformatf("STATUS %08h while the capture fills", status));
+    probe(0, CAPTURE_BASE, 0, 1);
+    probe(0, als_regs_capture_lo(5), 0, 1);
+    apb_post(1, REG_CTRL, als_regs_ctrl_cap_arm());
+    apb_drain();
+    probe(0, als_regs_capture_hi(0), 0, 1);
+    capture_busy_reads += 3;
+  endtask
+
+  // Every record read back against the model. The stamps advance by at most one per step and the known
+  // bits of track-1 steps follow the written data from data bit 0, which holds without the model.
+  task automatic check_capture();
+    int unsigned status = 0;
+    int unsigned low = 0;
+    int unsigned high = 0;
+    int model_error = 0;
+    int slips = 0;
+    int track1 = 0;
+    int known_wrong = 0;
+    int stamp_jumps = 0;
+    int masked = 0;
+    int previous_stamp = -1;
+    apb_read(REG_STATUS, status);
+    if ((status & 32'h300) != 32'h200) fail($sformatf("STATUS %08h after the capture, expected CAP_DONE alone", status));
+    probe(0, REG_CTRL, 0, 0, 0);
+    for (int step = 0; step < CAPTURE_STEPS; step++) begin
+      int kind;
+      int stamp;
+      if (als_mdl_apb_mask(model, als_regs_capture_lo(step)) != 32'hFFFF_FFFF ||
+          als_mdl_apb_mask(model, als_regs_capture_hi(step)) != 32'hFFFF_FFFF)
+        masked++;
+      apb_read(als_regs_capture_lo(step), low);
+      apb_read(als_regs_capture_hi(step), high);
+      if (apb_results[apb_completed-1].error || apb_results[apb_completed-2].error) begin
+        fail($sformatf("capture step %0d read with PSLVERR", step));
+        // a refused window is refused throughout, so the rest is not read
+        if (step >= 8) break;
+      end
+      if ((high & 32'hFFFF_FF80) != 0) fail($sformatf("capture step %0d high word %08h", step, high));
+      kind = int'((low >> 24) & 3);
+      stamp = int'(((high & 32'h7F) << 5) | (low >> 27));
+      if (kind == 1 || kind == 2) slips++;
+      if (previous_stamp >= 0 && ((stamp - previous_stamp) & 4095) > 1) stamp_jumps++;
+      previous_stamp = stamp;
+      if (kind == 0 || kind == 2) begin
+        if (((low >> 17) & 1) == 0 || ((low >> 16) & 1) != als_chan_bit(chan, 1, HEADER_BITS + track1))
+          known_wrong++;
+        track1++;
+      end
+    end
+    if (masked != 0) fail($sformatf("the model leaves %0d capture steps unpredicted", masked));
+    if (slips == 0) fail("no slip step among the captured steps");
+    if (stamp_jumps != 0) fail($sformatf("%0d captured steps whose stamp jumps by more than one", stamp_jumps));
+    if (known_wrong != 0) fail($sformatf("%0d captured track-1 steps without the written known bit", known_wrong));
+    note = $sformatf("%s, %0d steps read back, %0d slip steps, %0d reads refused while filling", note, CAPTURE_STEPS,
+                     slips, capture_busy_reads);
+  endtask
+
+  // T2_LOCK polled through the data fields of the read
+  task automatic poll_lock();
+    int unsigned status = 0;
+    longint from = cycle_of_index(sector_start(0, SECTOR_DATA_BITS) + HEADER_SPAN) + 200;
+    longint to = cycle_of_index(sector_start(2, SECTOR_DATA_BITS)) - 200;
+    while (cycle < from) @(negedge clk);
+    while (cycle < to) begin
+      apb_read(REG_STATUS, status);
+      lock_polls++;
+      if ((status & STATUS_T2_LOCK) == 0) begin
+        lock_misses++;
+        fail($sformatf("T2_LOCK clear in cycle %0d of the data fields, status %08h", cycle, status));
+      end
+      repeat (LOCK_POLL_CYCLES) @(negedge clk);
+    end
+  endtask
+
+  // reset in mid-sector: the block asserts reset asynchronously, so its outputs are low within the
+  // cycle the reset falls in, and an apb write held through the reset must not land
+  always @(negedge rst_n) begin
+    if (reset_checks && cycle >= 0) begin
+      reset_mid = 1;
+      reset_apb_held = 1;
+      #1 check_reset_outputs();
+      reset_negedge_checks++;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (reset_apb_held) begin
+      if (!rst_n) begin
+        psel_i = 1;
+        penable_i = 1;
+        pwrite_i = 1;
+        paddr_i = 16'(REG_LATENCY);
+        pwdata_i = 32'd77;
+        pstrb_i = 4'hF;
+      end else begin
+        psel_i = 0;
+        penable_i = 0;
+        reset_apb_held = 0;
+      end
+    end
+    if (reset_mid && (!rst_n || cycle < 0)) begin
+      check_reset_outputs();
+      reset_negedge_checks++;
+    end
+  end
+
+  task automatic regs_after_reset();
+    int unsigned value = 0;
+    if (!reset_checks) return;
+
+    // the read of ID was set up in intake cycle 0 and completes in cycle 2 with its one wait state
+    if (cycle - 1 != 2)
+      fail($sformatf("first access after the reset completed in cycle %0d, expected 2", cycle - 1));
+    apb_read(REG_LATENCY, value);
+    if (value != 32'(LATENCY_RESET))
+      fail($sformatf("LATENCY reads %0d after a write held through the reset", value));
+    apb_read(REG_STICKY, value);
+    if (value != 0) fail($sformatf("STICKY reads %08h after the reset", value));
+  endtask
+
+  // bank words of bank 0 for the swap test: every fir tap but the held main taps and the first 64
+  // perceptron weights one lsb away from bank 1
+  function automatic int unsigned regs_bank0_value(int offset, int unsigned value);
+    if (!swap_weights) return value;
+    if (offset < 4 * FIR_COEFFICIENTS) begin
+      int tap = (offset / 4) % 12;
+      if (tap != 5 && tap != 6) return (value & 32'h3FF) == 32'h1FF ? value - 1 : (value + 1) & 32'h3FF;
+    end
+    if (offset >= 'h400 && offset < 'h400 + 4 * 64)
+      return (value & 32'hFF) == 32'h7F ? value - 1 : (value + 1) & 32'hFF;
+    return value;
+  endfunction
+
+  // A write to the draining bank, between two status reads that both show it draining, must be refused
+  // and leave the word unchanged. The model cannot time the end of a drain, so the outcome is judged here.
+  task automatic regs_draining_probe(int bank);
+    int unsigned earlier = 0;
+    int unsigned later = 0;
+    int unsigned value = 0;
+    int unsigned rdata = 0;
+    bit error = 0;
+    int id = 0;
+    int base = bank != 0 ? BANK1_BASE : BANK0_BASE;
+    if (!drain_probe) return;
+    apb_read(base + 4 * 2, value, 0);
+    apb_read(REG_STATUS, earlier, 0);
+    id = apb_issued;
+    apb_post(1, base + 4 * 2, value ^ 32'h3, 0);
+    while (apb_completed <= id) @(negedge clk);
+    error = apb_results[id].error;
+    apb_read(REG_STATUS, later, 0);
+    apb_read(base + 4 * 2, rdata, 0);
+    if (bank_state(earlier, bank) == BANK_DRAINING && bank_state(later, bank) == BANK_DRAINING) begin
+      drain_refused++;
+      if (!error) fail($sformatf("write to draining bank %0d completed without PSLVERR", bank));
+      if (rdata != value)
+        fail($sformatf("draining bank %0d word reads %08h after a refused write, %08h before", bank, rdata, value));
+    end else begin
+      drain_unsure++;
+      // the write may have landed after the drain ended, so the word is put back for the model
+      if (!error) begin
+        apb_post(1, base + 4 * 2, value, 0);
+        apb_drain();
+      end
+    end
+  endtask
+
+  // every sticky bit in the expected set is set, each clears alone by its own W1C
+  task automatic check_sticky_w1c();
+    int unsigned value = 0;
+    int unsigned remaining = 0;
+    int cleared = 0;
+    if ((end_sticky & sticky_expected) != sticky_expected)
+      for (int index = 0; index < als_regs_sticky_count(); index++)
+        if ((sticky_expected & sticky_bit(index)) != 0 && (end_sticky & sticky_bit(index)) == 0)
+          fail($sformatf("sticky %s clear after its event, STICKY %08h", als_regs_sticky_name(index), end_sticky));
+    for (int index = 0; index < als_regs_sticky_count(); index++)
+      if ((sticky_absent & sticky_bit(index)) != 0 && (end_sticky & sticky_bit(index)) != 0)
+        fail($sformatf("sticky %s set without its event, STICKY %08h", als_regs_sticky_name(index), end_sticky));
+    if (sticky_expected == 0) return;
+
+    // a write of zero and a write to bits that are clear change nothing
+    remaining = end_sticky;
+    probe(1, REG_STICKY, 0, 0);
+    probe(0, REG_STICKY, 0, 0, remaining);
+    probe(1, REG_STICKY, ~remaining & 32'h7FFF, 0);
+    probe(0, REG_STICKY, 0, 0, remaining);
+
+    for (int index = 0; index < als_regs_sticky_count(); index++) begin
+      if ((remaining & sticky_bit(index)) == 0) continue;
+      probe(1, REG_STICKY, sticky_bit(index), 0);
+      remaining &= ~sticky_bit(index);
+      apb_read(REG_STICKY, value);
+      if (value != remaining)
+        fail($sformatf("STICKY reads %08h after W1C of %s, expected %08h", value, als_regs_sticky_name(index),
+                       remaining));
+      cleared++;
+    end
+    note = $sformatf("%s, STICKY %08h, %0d bits cleared one by one", note, end_sticky, cleared);
+  endtask
+
+  // miss and saturation counters against the model, each cleared alone by any write
+  task automatic check_counter_clears();
+    int unsigned counts[4];
+    int model_error = 0;
+    for (int index = 0; index < 4; index++) begin
+      counts[index] = als_mdl_apb_read(model, REG_SATCNT1 + 4 * index, model_error);
+      if ((als_mdl_apb_mask(model, REG_SATCNT1 + 4 * index) & 32'hFFFF) != 32'hFFFF)
+        fail($sformatf("the model leaves counter %04h open", REG_SATCNT1 + 4 * index));
+    end
+    if (counts[0] == 0 || counts[1] == 0 || counts[2] != 1 || counts[3] != 1)
+      fail($sformatf("model counts %0d and %0d saturated samples, %0d and %0d misses", counts[0], counts[1],
+                     counts[2], counts[3]));
+    for (int index = 0; index < 4; index++) begin
+      probe(0, REG_SATCNT1 + 4 * index, 0, 0, counts[index]);
+      probe(1, REG_SATCNT1 + 4 * index, gen.next(), 0);
+      counts[index] = 0;
+      for (int other = 0; other < 4; other++) probe(0, REG_SATCNT1 + 4 * other, 0, 0, counts[other]);
+    end
+  endtask
+
+  // SATCNT1 and SATCNT2 stop at 65535 under clipped samples and count again from zero after a clear
+  task automatic check_counter_saturation();
+    int unsigned value = 0;
+    int model_error = 0;
+    flood_on = 1;
+    repeat (FLOOD_CYCLES) @(negedge clk);
+    flood_on = 0;
+    repeat (32) @(negedge clk);
+    for (int index = 0; index < 2; index++) begin
+      if (als_mdl_apb_read(model, REG_SATCNT1 + 4 * index, model_error) != COUNTER_MAX ||
+          (als_mdl_apb_mask(model, REG_SATCNT1 + 4 * index) & 32'hFFFF) != 32'hFFFF)
+        fail("the model's saturation counter is not at its limit after the clipped samples");
+      probe(0, REG_SATCNT1 + 4 * index, 0, 0, COUNTER_MAX);
+    end
+
+    // held at the limit by more clipped samples
+    flood_on = 1;
+    repeat (100) @(negedge clk);
+    flood_on = 0;
+    repeat (32) @(negedge clk);
+    probe(0, REG_SATCNT1, 0, 0, COUNTER_MAX);
+    probe(0, REG_SATCNT2, 0, 0, COUNTER_MAX);
+
+    // cleared, then counting again
+    probe(1, REG_SATCNT1, 0, 0);
+    probe(0, REG_SATCNT1, 0, 0, 0);
+    probe(0, REG_SATCNT2, 0, 0, COUNTER_MAX);
+    flood_on = 1;
+    repeat (10) @(negedge clk);
+    flood_on = 0;
+    repeat (32) @(negedge clk);
+    probe(0, REG_SATCNT1, 0, 0, 20);
+    probe(0, REG_SATCNT2, 0, 0, COUNTER_MAX);
+    probe(1, REG_SATCNT2, 0, 0);
+    probe(0, REG_SATCNT2, 0, 0, 0);
+    apb_read(REG_STICKY, value);
+    if ((value & (sticky_bit(STICKY_SAT1) | sticky_bit(STICKY_SAT2))) != (sticky_bit(STICKY_SAT1) | sticky_bit(STICKY_SAT2)))
+      fail($sformatf("STICKY %08h after clipped samples", value));
+    if ((value & sticky_bit(STICKY_GAP)) != 0) fail("sticky GAP set without a missing sample");
+    repeat (int'(DRAIN_CYCLES)) @(negedge clk);
+    note = $sformatf("%s, %0d clipped cycles driven", note, flood_counted);
+  endtask
+
+  // fir coefficients of the active bank within the rails after lms
+  task automatic check_coefficients_bounded();
+    int unsigned value = 0;
+    int railed = 0;
+    for (int index = 0; index < FIR_COEFFICIENTS; index++) begin
+      int signed coefficient;
+      apb_read(als_regs_bank_coef(1, index / 12, index % 12), value);
+      coefficient = int'(value);
+      if (coefficient >= COEFFICIENT_RAIL || coefficient <= -COEFFICIENT_RAIL) railed++;
+    end
+    if (railed != 0) fail($sformatf("%0d fir coefficients at the rail after lms", railed));
+  endtask
+
+  task automatic regs_final_checks();
+    if (test_name == "sticky_events") begin
+      if (gaps_driven != GAP_CYCLES) fail($sformatf("%0d gap cycles driven inside the read", gaps_driven));
+      check_sticky_w1c();
+      check_counter_clears();
+    end
+    if (test_name == "sticky_late") check_sticky_w1c();
+    if (counter_test) check_counter_saturation();
+    if (capture_test) check_capture();
+    if (test_name == "lms_kd_fast") begin
+      check_known_sectors(known1, 2);
+      check_known_sectors(known2, 2);
+      for (int sector = 0; sector < 2; sector++) begin
+        check_known_full(known1, sector);
+        check_known_full(known2, sector);
+      end
+      check_sticky_w1c();
+    end
+    if (front_end_test) begin
+      if (lock_polls == 0) fail("T2_LOCK never polled");
+      check_known_sectors(known1, 2);
+      check_known_sectors(known2, 2);
+      check_coefficients_bounded();
+      check_sticky_w1c();
+      note = $sformatf("%s, T2_LOCK set in %0d of %0d polls, %0d/%0d bits decided wrong", note,
+                       lock_polls - lock_misses, lock_polls, written1.bit_errors, written2.bit_errors);
+    end
+    if (reset_checks) begin
+      if (reset_negedge_checks == 0) fail("no output check inside the reset");
+      note = $sformatf("%s, %0d mid-cycle output checks in the reset", note, reset_negedge_checks);
+    end
+    if (drain_probe) begin
+      if (drain_refused == 0)
+        fail($sformatf("no write met a bank seen draining before and after it (%0d unsure)", drain_unsure));
+      note = $sformatf("%s, %0d writes refused by a draining bank, %0d unsure", note, drain_refused, drain_unsure);
+    end
+  endtask
