@@ -53,8 +53,20 @@
   longint lock_misses = 0;
   bit counter_test = 0;
   bit capture_test = 0;
+  bit miss_test = 0;
+  bit late_poll = 0;
+  longint late_seen[2] = '{-1, -1};
+  localparam int LATE_POLL_CYCLES = 32;
+  localparam int MISS_PREAMBLE_BITS = 150000;
+  localparam longint MISS_READ_BITS = 146000;
+  // PRE_DET 1, SYNC_WIN 1, SYNC_TOL 0: a long preamble then misses a mark about every second bit
+  localparam int unsigned MISS_FRAME = 32'h0001_0001;
   longint capture_busy_reads = 0;
   localparam int CAPTURE_STEPS = 4096;
+  localparam int REARM_BITS = 6392;
+  longint capture_first = longint'(HEADER_BITS);
+  longint capture_busy_index = HEADER_SPAN;
+  longint capture_arm_index = -1;
 
   function automatic int unsigned sticky_bit(int index);
     return als_regs_sticky_mask(index);
@@ -155,6 +167,45 @@
         als_mdl_capture_enable(model, 1);
         note = "capture armed before a read truncated after 6000 data bits at +5e-4, read back in full";
       end
+      "miss_saturate": begin
+        window_t window;
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        for (int track = 1; track <= 2; track++)
+          als_chan_write_sector(chan, track, MISS_PREAMBLE_BITS, SYNC_MARK, 1000, CHAN_RANDOM);
+        window.start = READ_LEAD;
+        window.stop = MISS_READ_BITS;
+        window.read = reads_planned;
+        windows.push_back(window);
+        reads_planned++;
+        traffic_test = 0;
+        miss_test = 1;
+        note = $sformatf("one read of %0d preamble bits with PRE_DET and SYNC_WIN at 1", MISS_READ_BITS);
+      end
+      "overflow_late": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        plan_short_reads(4, 3000, 200);
+        overflow_test = 1;
+        check_written = 0;
+        late_poll = 1;
+        sticky_expected = STICKY_OVFL1 | STICKY_OVFL2;
+        sticky_absent = sticky_bit(STICKY_LATE1) | sticky_bit(STICKY_LATE2) | sticky_bit(STICKY_OVERRUN);
+        note = "the overflow test's stall, with STICKY polled for late bits";
+      end
+      "capture_rearm": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 5.0e-4);
+        write_sectors(4, REARM_BITS);
+        for (int read = 0; read < 3; read++)
+          add_read(read, 1, REARM_BITS, sector_start(read, REARM_BITS) + HEADER_SPAN + (read == 2 ? 6000 : 3000), 1);
+        capture_test = 1;
+        als_mdl_capture_enable(model, 1);
+        capture_arm_index = HEADER_SPAN + 1500;
+        capture_busy_index = sector_start(1, REARM_BITS) + HEADER_SPAN;
+        capture_first = sector_start(2, REARM_BITS) + longint'(HEADER_BITS);
+        note = "capture armed in the data field of the first of three reads, the second too short to fill it";
+      end
       default: known = 0;
     endcase
   endtask
@@ -177,8 +228,13 @@
 
   // events planned against the channel, which starts just before this
   task automatic regs_during_run();
+    if (miss_test) begin
+      apb_post(1, REG_FRAME, MISS_FRAME);
+      apb_drain();
+    end
     if (capture_test) begin
       probe(0, CAPTURE_BASE, 0, 1);
+      if (capture_arm_index >= 0) while (cycle < cycle_of_index(capture_arm_index)) @(negedge clk);
       apb_post(1, REG_CTRL, als_regs_ctrl_cap_arm());
       apb_drain();
       probe(0, REG_CTRL, 0, 0, als_regs_ctrl_cap_arm());
@@ -200,12 +256,15 @@
     if (front_end_test) fork
       poll_lock();
     join_none
+    if (late_poll) fork
+      poll_late();
+    join_none
   endtask
 
   // reads refused and a second arming ignored while the capture fills
   task automatic capture_busy();
     int unsigned status = 0;
-    longint at = cycle_of_index(HEADER_SPAN) + 800;
+    longint at = cycle_of_index(capture_busy_index) + 800;
     while (cycle < at) @(negedge clk);
     apb_read(REG_STATUS, status);
     if ((status & 32'h300) != 32'h100) fail($sformatf("STATUS %08h while the capture fills", status));
@@ -253,7 +312,7 @@
       if (previous_stamp >= 0 && ((stamp - previous_stamp) & 4095) > 1) stamp_jumps++;
       previous_stamp = stamp;
       if (kind == 0 || kind == 2) begin
-        if (((low >> 17) & 1) == 0 || ((low >> 16) & 1) != als_chan_bit(chan, 1, HEADER_BITS + track1))
+        if (((low >> 17) & 1) == 0 || ((low >> 16) & 1) != als_chan_bit(chan, 1, int'(capture_first) + track1))
           known_wrong++;
         track1++;
       end
@@ -264,6 +323,18 @@
     if (known_wrong != 0) fail($sformatf("%0d captured track-1 steps without the written known bit", known_wrong));
     note = $sformatf("%s, %0d steps read back, %0d slip steps, %0d reads refused while filling", note, CAPTURE_STEPS,
                      slips, capture_busy_reads);
+  endtask
+
+  // Within the read-length limit no bit leaves pass 2 late, whatever the sink does, so the late bits
+  // must stay clear. The first cycle each is seen set is kept for the report.
+  task automatic poll_late();
+    int unsigned value = 0;
+    while (windows.size() != 0 || cycle < last_read_end_cycle + 1000) begin
+      apb_read(REG_STICKY, value, 0);
+      for (int track = 0; track < 2; track++)
+        if (late_seen[track] < 0 && (value & sticky_bit(STICKY_LATE1 + track)) != 0) late_seen[track] = cycle;
+      repeat (LATE_POLL_CYCLES) @(negedge clk);
+    end
   endtask
 
   // T2_LOCK polled through the data fields of the read
@@ -473,6 +544,24 @@
     note = $sformatf("%s, %0d clipped cycles driven", note, flood_counted);
   endtask
 
+  // MISSCNT1 and MISSCNT2 stop at 65535 and clear on a write
+  task automatic check_miss_saturation();
+    int model_error = 0;
+    for (int index = 0; index < 2; index++)
+      if (als_mdl_apb_read(model, REG_MISSCNT1 + 4 * index, model_error) != COUNTER_MAX ||
+          (als_mdl_apb_mask(model, REG_MISSCNT1 + 4 * index) & 32'hFFFF) != 32'hFFFF)
+        fail("the model's miss counter is not at its limit after the read");
+    probe(0, REG_MISSCNT1, 0, 0, COUNTER_MAX);
+    probe(0, REG_MISSCNT2, 0, 0, COUNTER_MAX);
+    probe(1, REG_MISSCNT2, 0, 0);
+    probe(0, REG_MISSCNT1, 0, 0, COUNTER_MAX);
+    probe(0, REG_MISSCNT2, 0, 0, 0);
+    probe(1, REG_MISSCNT1, 0, 0);
+    probe(0, REG_MISSCNT1, 0, 0, 0);
+    sticky_expected = sticky_bit(STICKY_MISS1) | sticky_bit(STICKY_MISS2);
+    check_sticky_w1c();
+  endtask
+
   // fir coefficients of the active bank within the rails after lms
   task automatic check_coefficients_bounded();
     int unsigned value = 0;
@@ -495,6 +584,14 @@
     if (test_name == "sticky_late") check_sticky_w1c();
     if (counter_test) check_counter_saturation();
     if (capture_test) check_capture();
+    if (miss_test) check_miss_saturation();
+    if (late_poll)
+      note = $sformatf("%s, sinks stalled from %0d to %0d, LATE1 first seen at %0d, LATE2 at %0d", note,
+                       sink1.stall_from, sink1.stall_to, late_seen[0], late_seen[1]);
+    if (test_name == "overflow" || late_poll) begin
+      sticky_expected = STICKY_OVFL1 | STICKY_OVFL2;
+      check_sticky_w1c();
+    end
     if (test_name == "lms_kd_fast") begin
       check_known_sectors(known1, 2);
       check_known_sectors(known2, 2);

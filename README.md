@@ -72,7 +72,9 @@ timing-error word and pass-1 step with the bit-exact model.
 | slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1, 37 slips of each kind, one in mid-window and one on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
 | read-length limit | 16 full sectors in one read at +5x10^-4, then two one-sector reads, 663,552 bits per track, 336 track-2 slips, 0 bit errors, every track-1 beat at its due time, track-2 beats at most 10 cycles behind theirs | `make test-top` (`reads_limit`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
-| bank swaps between back-to-back sectors at -5x10^-4 | both swaps land between the data fields of both tracks, no sector mixes banks | `make test-top` (`swap_skew`) |
+| bank swaps between back-to-back sectors at -5x10^-4 | both swaps land between the data fields of both tracks, no sector mixes banks; with banks that also differ in FIR taps and perceptron weights, 32 writes to the draining bank refused with no effect | `make test-top` (`swap_skew`, `swap_weights`) |
+| sticky bits and counters | SAT1, SAT2, GAP, MISS1, MISS2, TRUNC1, TRUNC2, UNDER1, UNDER2, LOCKLOSS, LATE1 and LATE2 set by their events and each cleared alone by W1C; SATCNT and MISSCNT stop at 65,535 and clear on any write | `make test-top` (`sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`) |
+| reset in mid-sector | outputs low within the cycle the reset falls in and through the synchronizer, an APB write held through the reset has no effect, the first access after the release completes in cycle 2, the next full sector is bit-exact | `make test-top` (`reset_sector`) |
 | noise cancellation, pass-2 over pass-1 errors | track 1: 0.436, 0.335, 0.272; track 2: 0.610, 0.506, 0.373 at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
 | fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 607/633 (-4.1%), 351/336 (+4.5%), 250/248 (+0.8%); track 2: 1,151/1,136 (+1.3%), 740/740 (0.0%), 487/496 (-1.8%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` (66 s once built) |
 | noise predictor | 19 of 19 own tests, 43,456 steps bit-exact, 16 cycles from the window move to the output | `make test-nnp` |
@@ -120,7 +122,16 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
   survivors), and the waivers of M4 and M27 rest on unproved reasoning. The table was drawn before
   als_nnp existed, so it holds no row of that unit.
 - The capture SRAM is not built. CAP_ARM has no effect and every access to the capture window returns
-  PSLVERR.
+  PSLVERR, so `capture_slip` (4,096 captured steps across track-2 slips, read back and compared with the
+  model) and `capture_rearm` (armed mid-sector, a read too short to fill the capture, the next read
+  captured from its data bit 0) fail here. The model follows the capture rules that come with the capture
+  SRAM when the test turns it on.
+- `overflow_late`: LATE1 and LATE2 are set in the first cycles after the sinks resume from the overflow
+  stall, although the reads are far inside the read-length limit and no bit leaves pass 2 late. A beat
+  held back by the sink is not late by the output rule of the architecture manual.
+- `all_transition_lms`: on 1010 data the default target's null gives zero LMS errors, so no coefficient
+  adapts and the generic LMS check fails, in the model as in the RTL. T2_LOCK stays set in every poll of
+  the data fields, LOCKLOSS stays clear and the coefficients equal the model's.
 - Synthesis has not been run on the full design. The figures above leave out the noise predictor (about
   307,000 cells in a separate estimate) and pass 2, the detector pass alone is about 626,000 cells, and no
   placement, hold or fast-corner timing has been run. The committed `make synth` target was not run end to
@@ -131,6 +142,7 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
   a reset takes about 1,400 cycles of APB writes.
 - `test-model`: the model's own least-squares fallback bank, with target (16, 2), misses track-2 lock at
   -5x10^-4 because the default tracking gains assume a target energy of about 1,700.
-- Not done yet: a read past the read-length limit, a per-beat latency histogram, track-2 lock time and
-  RMS phase error measured on the RTL, the per-port reset rules beyond `reset_traffic`, coverage, formal
-  proofs and layout.
+- Not done yet: a read past the read-length limit (so the OVERRUN sticky bit is never set by a test), a
+  per-beat latency histogram, track-2 lock time and RMS phase error measured on the RTL, DROPCNT and
+  ENDCNT at their limit, coverage, formal proofs and layout. The model does not predict the LATE, OVERRUN
+  and OVFL sticky bits, so `sticky_late` and `overflow` check them against the rule alone.
