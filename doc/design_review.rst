@@ -41,7 +41,9 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - Two 2,048 x 39 single-port macros, one per issue lane.
      - ``capture_slip`` top-level test (capture armed before a read at +5x10^-4, 4,096 steps with slip
-       steps read back over APB and compared with the model, reads refused while filling)
+       steps read back over APB and compared with the model, reads refused while filling) and
+       ``capture_rearm`` (armed in mid-sector, carried over a read too short to fill it); both fail until
+       the capture SRAM is built
    * - R4
      - A bank swap with a new target left the FIR coefficients equalized to the old target, and an APB
        coefficient write could be overwritten by a delayed LMS update.

@@ -516,9 +516,13 @@
       probe(0, REG_SATCNT1 + 4 * index, 0, 0, COUNTER_MAX);
     end
 
-    // held at the limit by more clipped samples
+    // held at the limit by more clipped samples, and a W1C of SAT1 while its event recurs leaves it set
     flood_on = 1;
-    repeat (100) @(negedge clk);
+    repeat (50) @(negedge clk);
+    probe(1, REG_STICKY, sticky_bit(STICKY_SAT1), 0);
+    apb_read(REG_STICKY, value);
+    if ((value & sticky_bit(STICKY_SAT1)) == 0) fail("SAT1 cleared by a W1C in a cycle its event recurs");
+    repeat (50) @(negedge clk);
     flood_on = 0;
     repeat (32) @(negedge clk);
     probe(0, REG_SATCNT1, 0, 0, COUNTER_MAX);
@@ -542,6 +546,23 @@
     if ((value & sticky_bit(STICKY_GAP)) != 0) fail("sticky GAP set without a missing sample");
     repeat (int'(DRAIN_CYCLES)) @(negedge clk);
     note = $sformatf("%s, %0d clipped cycles driven", note, flood_counted);
+  endtask
+
+  // DROPCNT and ENDCNT left by the stall, each cleared alone by any write
+  task automatic check_drop_clears();
+    int unsigned counts[4] = '{end_drop1, end_drop2, end_ends1, end_ends2};
+    for (int index = 0; index < 4; index++) begin
+      if (counts[index] == 0) fail($sformatf("counter %04h is zero after the stall", REG_DROPCNT1 + 4 * index));
+      probe(1, REG_DROPCNT1 + 4 * index, gen.next(), 0);
+      counts[index] = 0;
+      for (int other = 0; other < 4; other++) begin
+        int unsigned value = 0;
+        apb_read(REG_DROPCNT1 + 4 * other, value, 0);
+        if (value != counts[other])
+          fail($sformatf("counter %04h reads %0d after a write to %04h, expected %0d", REG_DROPCNT1 + 4 * other,
+                         value, REG_DROPCNT1 + 4 * index, counts[other]));
+      end
+    end
   endtask
 
   // MISSCNT1 and MISSCNT2 stop at 65535 and clear on a write
@@ -591,6 +612,7 @@
     if (test_name == "overflow" || late_poll) begin
       sticky_expected = STICKY_OVFL1 | STICKY_OVFL2;
       check_sticky_w1c();
+      check_drop_clears();
     end
     if (test_name == "lms_kd_fast") begin
       check_known_sectors(known1, 2);

@@ -67,13 +67,13 @@ timing-error word and pass-1 step with the bit-exact model.
 
 | result | figure | make target |
 |---|---|---|
-| top-level tests | 17 of 21 pass, 4 known failures (below) | `make test-top` |
+| top-level tests | 24 of 32 pass, 8 known failures (below) | `make test-top` |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4 (15 track-2 slips), 0 bit errors | `make test-top` (`zero_noise`, `zero_noise_offset`) |
 | slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1, 37 slips of each kind, one in mid-window and one on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
 | read-length limit | 16 full sectors in one read at +5x10^-4, then two one-sector reads, 663,552 bits per track, 336 track-2 slips, 0 bit errors, every track-1 beat at its due time, track-2 beats at most 10 cycles behind theirs | `make test-top` (`reads_limit`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
 | bank swaps between back-to-back sectors at -5x10^-4 | both swaps land between the data fields of both tracks, no sector mixes banks; with banks that also differ in FIR taps and perceptron weights, 32 writes to the draining bank refused with no effect | `make test-top` (`swap_skew`, `swap_weights`) |
-| sticky bits and counters | SAT1, SAT2, GAP, MISS1, MISS2, TRUNC1, TRUNC2, UNDER1, UNDER2, LOCKLOSS, LATE1 and LATE2 set by their events and each cleared alone by W1C; SATCNT and MISSCNT stop at 65,535 and clear on any write | `make test-top` (`sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`) |
+| sticky bits and counters | SAT1, SAT2, GAP, MISS1, MISS2, TRUNC1, TRUNC2, UNDER1, UNDER2, LOCKLOSS, LATE1 and LATE2 set by their events and each cleared alone by W1C, SAT1 kept by a W1C while its event recurs; SATCNT and MISSCNT stop at 65,535, and every counter clears alone on any write | `make test-top` (`sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`) |
 | reset in mid-sector | outputs low within the cycle the reset falls in and through the synchronizer, an APB write held through the reset has no effect, the first access after the release completes in cycle 2, the next full sector is bit-exact | `make test-top` (`reset_sector`) |
 | noise cancellation, pass-2 over pass-1 errors | track 1: 0.436, 0.335, 0.272; track 2: 0.610, 0.506, 0.373 at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
 | fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 607/633 (-4.1%), 351/336 (+4.5%), 250/248 (+0.8%); track 2: 1,151/1,136 (+1.3%), 740/740 (0.0%), 487/496 (-1.8%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` (66 s once built) |
