@@ -72,12 +72,14 @@ timing-error word and pass-1 step with the bit-exact model.
 
 | result | figure | make target |
 |---|---|---|
-| top-level tests | 17 of 21 pass, 4 known failures (below) | `make test-top` |
+| top-level tests | 24 of 32 pass, 8 known failures (below) | `make test-top` |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4 (15 track-2 slips), 0 bit errors | `make test-top` (`zero_noise`, `zero_noise_offset`) |
 | slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1, 37 slips of each kind, one in mid-window and one on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
 | read-length limit | 16 full sectors in one read at +5x10^-4, then two one-sector reads, 663,552 bits per track, 335 track-2 slips, 0 bit errors, every track-1 beat at its due time, track-2 beats at most 10 cycles behind theirs | `make test-top` (`reads_limit`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
-| bank swaps between back-to-back sectors at -5x10^-4 | both swaps land between the data fields of both tracks, no sector mixes banks | `make test-top` (`swap_skew`) |
+| bank swaps between back-to-back sectors at -5x10^-4 | both swaps land between the data fields of both tracks, no sector mixes banks; with banks that also differ in FIR taps and perceptron weights, 32 writes to the draining bank refused with no effect | `make test-top` (`swap_skew`, `swap_weights`) |
+| sticky bits and counters | SAT1, SAT2, GAP, MISS1, MISS2, TRUNC1, TRUNC2, UNDER1, UNDER2, LOCKLOSS, LATE1 and LATE2 set by their events and each cleared alone by W1C, SAT1 kept by a W1C while its event recurs; SATCNT and MISSCNT stop at 65,535, and every counter clears alone on any write | `make test-top` (`sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`) |
+| reset in mid-sector | outputs low within the cycle the reset falls in and through the synchronizer, an APB write held through the reset has no effect, the first access after the release completes in cycle 2, the next full sector is bit-exact | `make test-top` (`reset_sector`) |
 | noise cancellation, pass-2 over pass-1 errors | track 1: 598/1,350 (0.443), 322/1,024 (0.314), 244/901 (0.271); track 2: 1,143/1,770 (0.646), 721/1,432 (0.503), 516/1,252 (0.412) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
 | fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 598/605 (-1.2%), 322/348 (-7.5%), 244/244 (0.0%); track 2: 1,143/1,131 (+1.1%), 721/712 (+1.3%), 516/537 (-3.9%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` (118 s once built, on a loaded machine) |
 | noise predictor | 19 of 19 own tests, 43,456 steps bit-exact, 16 cycles from the window move to the output | `make test-nnp` |
@@ -129,7 +131,12 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
 - Mutants M21 and M22 survive with neither a test nor a proof (`dv/mutants/open.tsv`, reported as known
   survivors), and the waivers of M4 and M27 rest on unproved reasoning. The table was drawn before
   als_nnp existed, so it holds no row of that unit.
-- The capture SRAM is tested at the csr level only. The model and no top-level test capture yet.
+- `overflow_late`: LATE1 and LATE2 are set in the first cycles after the sinks resume from the overflow
+  stall, although the reads are far inside the read-length limit and no bit leaves pass 2 late. A beat
+  held back by the sink is not late by the output rule of the architecture manual.
+- `all_transition_lms`: on 1010 data the default target's null gives zero LMS errors, so no coefficient
+  adapts and the generic LMS check fails, in the model as in the RTL. T2_LOCK stays set in every poll of
+  the data fields, LOCKLOSS stays clear and the coefficients equal the model's.
 - Synthesis has not been run on the full design. The figures above leave out the noise predictor (about
   307,000 cells in a separate estimate) and pass 2, the detector pass alone is about 626,000 cells, and no
   placement, hold or fast-corner timing has been run. The committed `make synth` target was not run end to
