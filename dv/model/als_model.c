@@ -143,6 +143,7 @@ void als_mdl_free(void *h)
     als_queue_free(&m->steps);
     als_queue_free(&m->steps1);
     als_queue_free(&m->taus);
+    als_frm_fifo_free(m);
     free(m);
 }
 

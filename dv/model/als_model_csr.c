@@ -7,9 +7,10 @@
 #define NEVER INT64_MIN
 
 /* cycles from an event's intake cycle to the cycle its pulse can reach the registers */
-static const int sticky_lo[STK_NUM] = {1, 1, 1, 13, 13, 13, 13, 0, 0, 0, 0, 0, 13, 13, 13};
-static const int sticky_hi[STK_NUM] = {4, 4, 4, 24, 24, 24, 24, 0, 0, 0, 0, 0, 24, 24, 24};
-static const int sticky_modeled[STK_NUM] = {1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0, 1, 1, 1};
+/* a late bit is taken at the beat's departure, which the register may see somewhat before or after */
+static const int sticky_lo[STK_NUM] = {1, 1, 1, 13, 13, 13, 13, -16, -16, 0, 0, 0, 13, 13, 13};
+static const int sticky_hi[STK_NUM] = {4, 4, 4, 24, 24, 24, 24, 16, 16, 40, 0, 0, 24, 24, 24};
+static const int sticky_modeled[STK_NUM] = {1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 1, 1, 1};
 static const int counter_lo[CNT_NUM] = {1, 1, 13, 13};
 static const int counter_hi[CNT_NUM] = {4, 4, 24, 24};
 

@@ -182,9 +182,33 @@ static void track_start(als_track_t *tr)
     memset(tr->hist_kv, 0, sizeof(tr->hist_kv));
 }
 
+/* issue cycles of the steps in pass order, and of the steps held in the step fifo */
+static void fifo_reset(als_model_t *m)
+{
+    if (!m->issue.size) {
+        als_queue_init(&m->issue, sizeof(int64_t));
+        als_queue_init(&m->held, sizeof(int64_t));
+    }
+    als_queue_clear(&m->issue);
+    als_queue_clear(&m->held);
+    m->issue_last = INT64_MIN / 2;
+    m->issue_lane = 0;
+    m->overrun = 0;
+    m->last_index[0] = m->last_index[1] = -1;
+    m->last_dat[0] = m->last_dat[1] = 0;
+}
+
+void als_frm_fifo_free(als_model_t *m)
+{
+    als_queue_free(&m->issue);
+    als_queue_free(&m->held);
+}
+
 void als_frm_reset(als_model_t *m)
 {
     int t;
+
+    fifo_reset(m);
 
     for (t = 0; t < 2; t++) {
         als_queue_clear(&m->track[t].kd);
@@ -221,14 +245,56 @@ static void step_flags(als_step_t *s, int track, int flags, int kb, int kv)
         s->lo |= (uint32_t)kb << kbit | 1u << (kbit + 1);
 }
 
+/* Two steps issue per cycle from their stamp plus the issue depth on, lane 1 only with lane 0. */
+static int64_t step_issue(als_model_t *m, const als_step_t *s)
+{
+    int64_t ready = s->cycle + ALS_ISSUE_LAT;
+
+    if (m->issue_lane && ready <= m->issue_last) {
+        m->issue_lane = 0;
+    } else {
+        m->issue_last = ready > m->issue_last + 1 ? ready : m->issue_last + 1;
+        m->issue_lane = 1;
+    }
+    return m->issue_last;
+}
+
 static void det_push(als_model_t *m, als_step_t *s)
 {
     int bank = (s->lo >> SR_BANK) & 1;
+    int type = (int)(s->lo & 3);
+    int64_t issue = step_issue(m, s);
 
     s->own = m->csr.own[bank];
     s->cross = m->csr.cross[bank];
+    als_queue_push(&m->issue, &issue);
+    if (type != ALS_ST_PAD) {
+        als_queue_push(&m->held, &issue);
+        if (type != ALS_ST_SLIP2) {
+            m->last_index[0] = m->det.closed ? 0 : m->det.count;
+            m->last_dat[0] = (s->lo >> SR_DAT1) & 1;
+        }
+        if (type != ALS_ST_SLIP1) {
+            m->last_index[1] = m->det.closed ? 0 : m->det.count;
+            m->last_dat[1] = (s->lo >> SR_DAT2) & 1;
+        }
+    }
     als_csr_capture(&m->csr, s);
     als_det_push(&m->det, s);
+}
+
+/* steps formed in cycle c that find the step fifo full */
+static int fifo_overrun(als_model_t *m, int64_t c, int ns)
+{
+    int64_t issue;
+
+    while (m->held.count) {
+        issue = *(int64_t *)als_queue_at(&m->held, 0);
+        if (issue >= c + ALS_FORM_LAT)
+            break;
+        als_queue_pop(&m->held, NULL);
+    }
+    return m->held.count + ns > ALS_STEP_FIFO;
 }
 
 /* track-2 sample queue */
@@ -325,6 +391,52 @@ static int pair_emit(als_model_t *m, const als_front_t *f, int64_t c, als_step_t
     return ns;
 }
 
+/* end of read after cycle c: the missing or spare track-2 sample, truncation and the closing step. A
+   track's last step may already be in the pass where the read ends at an overrun. */
+static int read_end(als_model_t *m, int64_t c, int bank, als_step_t *steps, int ns, int *last_step,
+                    int *last_data, int in_pass)
+{
+    als_pairing_t *p = &m->pair;
+    int t;
+
+    if (p->waiting_count) {
+        als_pair_step_t d = p->waiting[0];
+        step_set(&steps[ns], ALS_ST_SLIP1, 0, d.bank, d.c, d.y1, 0);
+        step_flags(&steps[ns], 0, d.flags1, d.kb1, d.kv1);
+        last_step[0] = ns;
+        last_data[0] = d.flags1 & FLAG_DATA;
+        ns++;
+        p->waiting_count = 0;
+    }
+    if (p->count) {
+        als_pair_sample_t q;
+        pair_pop(p, &q);
+        step_set(&steps[ns], ALS_ST_SLIP2, 0, bank, c, 0, q.y2);
+        step_flags(&steps[ns], 1, q.flags, q.kb, q.kv);
+        last_step[1] = ns;
+        last_data[1] = q.flags & FLAG_DATA;
+        ns++;
+    }
+    for (t = 0; t < 2; t++) {
+        als_track_t *tr = &m->track[t];
+        if (tr->state == ALS_FS_DATA) {
+            als_csr_event(&m->csr, STK_TRUNC1 + t, c);
+            if (last_step[t] >= 0 && last_data[t])
+                steps[last_step[t]].lo |= 1u << (t ? SR_LAST2 : SR_LAST1);
+            else if (last_step[t] < 0 && in_pass && m->last_index[t] >= 0 && m->last_dat[t])
+                m->det.steps[m->last_index[t]].lo |= 1u << (t ? SR_LAST2 : SR_LAST1);
+            kd_end(tr);
+        }
+        tr->state = ALS_FS_IDLE;
+    }
+
+    /* a step carries the y1 sample before its track-1 bit, so the last sample needs one more
+       track-1 slip step. The bit that step adds is never delivered. */
+    step_set(&steps[ns], ALS_ST_SLIP1, 0, bank, c, m->back_y1_prev, 0);
+    steps[ns].lo |= 1u << SR_EOR;
+    return ns + 1;
+}
+
 /* back stage of intake cycle c: framing, known bits, steps, lms */
 void als_frm_back(als_model_t *m, int64_t c)
 {
@@ -334,9 +446,12 @@ void als_frm_back(als_model_t *m, int64_t c)
     int last_step[2] = {-1, -1};
     int last_data[2] = {0, 0};
     int ns = 0;
+    int closing = 0;
+    als_pairing_t pair_saved;
+    als_track_t track_saved[2];
+    int y1_saved;
     int64_t n;
     int lane;
-    int t;
     int i;
 
     if (c < 0)
@@ -362,7 +477,22 @@ void als_frm_back(als_model_t *m, int64_t c)
         p->head = 0;
         p->count = 0;
         p->waiting_count = 0;
+        m->overrun = 0;
     }
+
+    /* after an overrun every step is dropped until the read gate falls */
+    if (m->overrun) {
+        if (f->last)
+            m->overrun = 0;
+        m->fs_of[c & 63][0] = ALS_FS_IDLE;
+        m->fs_of[c & 63][1] = ALS_FS_IDLE;
+        als_out_drain(m);
+        return;
+    }
+    pair_saved = m->pair;
+    track_saved[0] = m->track[0];
+    track_saved[1] = m->track[1];
+    y1_saved = m->back_y1_prev;
     m->det.bm_shift = (int)((m->csr.det >> 8) & 15);
     n = 2 * (c - f->c0);
 
@@ -405,42 +535,22 @@ void als_frm_back(als_model_t *m, int64_t c)
     if (m->read_steps == 0 && ns > 0)
         steps[0].lo |= 1u << SR_SOR;
 
-    /* end of read: the missing or spare track-2 sample, truncation, closing step, padding */
-    if (f->last) {
-        if (p->waiting_count) {
-            als_pair_step_t d = p->waiting[0];
-            step_set(&steps[ns], ALS_ST_SLIP1, 0, d.bank, d.c, d.y1, 0);
-            step_flags(&steps[ns], 0, d.flags1, d.kb1, d.kv1);
-            last_step[0] = ns;
-            last_data[0] = d.flags1 & FLAG_DATA;
-            ns++;
-            p->waiting_count = 0;
-        }
-        if (p->count) {
-            als_pair_sample_t q;
-            pair_pop(p, &q);
-            step_set(&steps[ns], ALS_ST_SLIP2, 0, f->bank, c, 0, q.y2);
-            step_flags(&steps[ns], 1, q.flags, q.kb, q.kv);
-            last_step[1] = ns;
-            last_data[1] = q.flags & FLAG_DATA;
-            ns++;
-        }
-        for (t = 0; t < 2; t++) {
-            als_track_t *tr = &m->track[t];
-            if (tr->state == ALS_FS_DATA) {
-                als_csr_event(&m->csr, STK_TRUNC1 + t, c);
-                if (last_step[t] >= 0 && last_data[t])
-                    steps[last_step[t]].lo |= 1u << (t ? SR_LAST2 : SR_LAST1);
-                kd_end(tr);
-            }
-            tr->state = ALS_FS_IDLE;
-        }
-
-        /* a step carries the y1 sample before its track-1 bit, so the last sample needs one more
-           track-1 slip step. The bit that step adds is never delivered. */
-        step_set(&steps[ns], ALS_ST_SLIP1, 0, f->bank, c, m->back_y1_prev, 0);
-        steps[ns].lo |= 1u << SR_EOR;
-        ns++;
+    /* The read ends before a cycle whose steps find the step fifo full. Its steps are dropped, the
+       cycle's pairing and framing are undone, and the steps that are left close the read. */
+    if (!f->first && fifo_overrun(m, c, ns)) {
+        m->pair = pair_saved;
+        m->track[0] = track_saved[0];
+        m->track[1] = track_saved[1];
+        m->back_y1_prev = y1_saved;
+        ns = 0;
+        last_step[0] = last_step[1] = -1;
+        als_csr_event(&m->csr, STK_OVERRUN, c);
+        ns = read_end(m, c - 1, (int)((m->last_real.lo >> SR_BANK) & 1), steps, ns, last_step, last_data, 1);
+        m->overrun = 1;
+        closing = 1;
+    } else if (f->last) {
+        ns = read_end(m, c, f->bank, steps, ns, last_step, last_data, 0);
+        closing = 1;
     }
     for (i = 0; i < ns; i++)
         det_push(m, &steps[i]);
@@ -448,7 +558,7 @@ void als_frm_back(als_model_t *m, int64_t c)
     if (ns > 0)
         m->last_real = steps[ns - 1];
 
-    if (f->last) {
+    if (closing) {
         long windows = (m->read_steps + ALS_WIN - 1) / ALS_WIN;
         long total = windows * ALS_WIN + ALS_WARM;
         als_step_t pad;

@@ -432,9 +432,26 @@ typedef struct {
     als_queue_t taus;
     int spread_max;
     long spread_errors;
+
+    /* step issue and the step fifo */
+    als_queue_t issue;
+    als_queue_t held;
+    int64_t issue_last;
+    int issue_lane;
+    int overrun;
+    long last_index[2];
+    int last_dat[2];
 } als_model_t;
 
 #define ALS_BACK_LAG 13
+
+/* cycles from a step's stamp to its forming and to its earliest issue, from issue to leaving pass 2
+   (186 + 17 + 187 at full arrival), and from pass 2 to the port */
+#define ALS_FORM_LAT 17
+#define ALS_ISSUE_LAT 20
+#define ALS_EXIT_LAT 390
+#define ALS_OUT_LAT 7
+#define ALS_STEP_FIFO 512
 
 /* units of the block model */
 void als_csr_reset(als_csr_t *r);
@@ -453,6 +470,7 @@ void als_eq_lms(als_model_t *m, const als_front_t *f, int64_t c, int j, int bin,
                 const int *b_bits);
 
 void als_frm_reset(als_model_t *m);
+void als_frm_fifo_free(als_model_t *m);
 void als_frm_back(als_model_t *m, int64_t c);
 void als_frm_kd_beat(als_model_t *m, int track, int data, int first);
 

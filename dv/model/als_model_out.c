@@ -34,7 +34,9 @@ static int scale(int llr, int factor)
     return llr > 0 ? v : -v;
 }
 
-static void emit(als_model_t *m, int t, int first_llr, int second_llr, int keep, int last, int64_t cycle)
+/* A beat whose later bit leaves pass 2 fewer than ALS_OUT_LAT cycles before its due time is late. */
+static void emit(als_model_t *m, int t, int first_llr, int second_llr, int keep, int last, int64_t cycle,
+                 int64_t leave)
 {
     als_packer_t *pk = &m->pack[t];
     als_beat_t b;
@@ -44,13 +46,19 @@ static void emit(als_model_t *m, int t, int first_llr, int second_llr, int keep,
     b.tlast = last;
     b.due = cycle + (int64_t)(m->csr.latency & 1023);
     b.depart = b.due;
-    if (t == 1 && b.depart <= pk->last_depart)
+    if (leave + ALS_OUT_LAT > b.due) {
+        b.depart = leave + ALS_OUT_LAT;
+        if (b.depart <= pk->last_depart)
+            b.depart = pk->last_depart + 1;
+        als_csr_event(&m->csr, STK_LATE1 + t, b.depart);
+    } else if (t == 1 && b.depart <= pk->last_depart) {
         b.depart = pk->last_depart + 1;
+    }
     pk->last_depart = b.depart;
     als_queue_push(&m->beats[t], &b);
 }
 
-static void bit_in(als_model_t *m, int t, int llr, int first, int last, int64_t cycle)
+static void bit_in(als_model_t *m, int t, int llr, int first, int last, int64_t cycle, int64_t leave)
 {
     als_packer_t *pk = &m->pack[t];
     int v = scale(llr, (int)(m->csr.det & 255));
@@ -59,14 +67,14 @@ static void bit_in(als_model_t *m, int t, int llr, int first, int last, int64_t 
         pk->pending = 0;
     if (!pk->pending) {
         if (last) {
-            emit(m, t, v, 0, 1, 1, cycle);
+            emit(m, t, v, 0, 1, 1, cycle, leave);
         } else {
             pk->pending = 1;
             pk->llr0 = v;
             pk->cycle0 = cycle;
         }
     } else {
-        emit(m, t, pk->llr0, v, 3, last, cycle);
+        emit(m, t, pk->llr0, v, 3, last, cycle, leave);
         pk->pending = 0;
     }
 }
@@ -196,6 +204,10 @@ void als_out_drain(als_model_t *m)
     while (als_queue_pop(&m->det2.out, &o)) {
         step_entry_t e;
         int type = (int)(o.lo & 3);
+        int64_t leave = INT64_MIN / 2;
+
+        if (als_queue_pop(&m->issue, &leave))
+            leave += ALS_EXIT_LAT;
 
         e.lo = o.lo;
         e.hi = o.hi;
@@ -205,9 +217,9 @@ void als_out_drain(als_model_t *m)
         if (type == ALS_ST_PAD)
             continue;
         if (type != ALS_ST_SLIP2 && (o.lo >> SR_DAT1 & 1))
-            bit_in(m, 0, o.llr1, o.lo >> SR_FIRST1 & 1, o.lo >> SR_LAST1 & 1, o.cycle);
+            bit_in(m, 0, o.llr1, o.lo >> SR_FIRST1 & 1, o.lo >> SR_LAST1 & 1, o.cycle, leave);
         if (type != ALS_ST_SLIP1 && (o.lo >> SR_DAT2 & 1))
-            bit_in(m, 1, o.llr2, o.lo >> SR_FIRST2 & 1, o.lo >> SR_LAST2 & 1, o.cycle);
+            bit_in(m, 1, o.llr2, o.lo >> SR_FIRST2 & 1, o.lo >> SR_LAST2 & 1, o.cycle, leave);
     }
     if (m->det.spread_max > m->spread_max)
         m->spread_max = m->det.spread_max;

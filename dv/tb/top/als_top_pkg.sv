@@ -512,6 +512,10 @@ package als_top_pkg;
     bit late_bound = 0;
     longint ready_window = 8;
     written_check written;
+    bit depart_timing = 0;
+    bit keep_log = 0;
+    port_beat_t seen_log[$];
+    model_beat_t model_log[$];
 
     function new(int stream_track);
       track = stream_track;
@@ -536,6 +540,7 @@ package als_top_pkg;
              ));
       target = expected.due;
       if (track == 2 && seen.previous + 1 > target) target = seen.previous + 1;
+      if (depart_timing) target = expected.depart;
       if (seen.previous < target && ready_over(target - ready_window, target)) begin
         timed++;
         if (seen.appear != target)
@@ -578,6 +583,10 @@ package als_top_pkg;
                ));
         check_timing(seen, expected);
         if (written != null) written.take_beat(seen.data, seen.keep, seen.last);
+        if (keep_log) begin
+          seen_log.push_back(seen);
+          model_log.push_back(expected);
+        end
         compared++;
       end
     endfunction

@@ -533,6 +533,7 @@ module als_top_tb;
     pass1.compare();
     stream1.compare();
     stream2.compare();
+    slip_cycle();
   endtask
 
   // port values for the cycle now starting
@@ -1097,6 +1098,7 @@ module als_top_tb;
       if (swap_test) check_swap_banks();
       if (slip_steps != null && !limit_test) check_slip_steps();
       if (limit_test) check_limit_reads();
+      slip_conclude();
       if (reset_read >= 0 && resets != 1)
         fail($sformatf("%0d resets under traffic, expected 1", resets));
       if (te_compared == 0) fail("no te word was compared");
@@ -1348,8 +1350,12 @@ module als_top_tb;
         note = "reset values, apb errors, w1c and wc after a read that misses both marks";
       end
       default: begin
-        fail($sformatf("unknown test %s", test_name));
-        conclude(0);
+        bit known = 0;
+        slip_configure(known);
+        if (!known) begin
+          fail($sformatf("unknown test %s", test_name));
+          conclude(0);
+        end
       end
     endcase
     stream1.late_bound = sink1.mode == SINK_ALWAYS && !overflow_test;
@@ -1360,6 +1366,7 @@ module als_top_tb;
       stream1.written = written1;
       stream2.written = written2;
     end
+    slip_after_configure();
   endtask
 
   task automatic check_slip_steps();
@@ -1832,6 +1839,8 @@ module als_top_tb;
     check_bank_fields(banks1);
     check_bank_fields(banks2);
   endtask
+
+  `include "als_top_slip.svh"
 
   initial begin
     static int unsigned value = 0;

@@ -74,3 +74,38 @@ test-top-one: $(TOP_BIN)
 	set -- $$line; name=$$1; seed=$$2; budget=$$3; \
 	$(TOP_RUN); \
 	[ $$result = PASS ]
+
+# slip, latency and lock tests
+$(TOP_BIN): dv/tb/top/als_top_slip.svh
+TOP_VFLAGS += -Idv/tb/top
+SLIP_TESTS := dv/tests/slip_tests.txt
+LOCK_TESTS := dv/tests/lock_tests.txt
+
+.PHONY: test-slip slip-list lock lock-list latency-hist
+
+# long gap and overrun tests, outside ci
+test-slip: $(TOP_BIN)
+	$(call TOP_LIST,$(SLIP_TESTS))
+
+# track-2 lock time and steady rms phase error over seeds, worst case last
+lock: $(TOP_BIN)
+	@$(MAKE) --no-print-directory lock-list | tee $(TOP_BUILD)/lock.txt; status=$${PIPESTATUS[0]}; \
+	awk '/^SUMMARY/ { \
+	  for (i = 1; i <= NF; i++) { split($$i, kv, "="); gsub(/[),]/, "", kv[2]); \
+	    if (kv[1] == "lock_bits") { runs++; if (kv[2] + 0 > lock) lock = kv[2] + 0 } \
+	    if (kv[1] == "rms" && kv[2] + 0 > rms) rms = kv[2] + 0 } } \
+	  END { if (runs == 0) { print "lock: no lock figure found"; exit 1 } \
+	    printf "lock: %d runs, worst lock time %d bits (limit 400), worst steady rms %.4f bit (limit 0.04)\n", \
+	      runs, lock, rms }' $(TOP_BUILD)/lock.txt && exit $$status
+
+lock-list: $(TOP_BIN)
+	$(call TOP_LIST,$(LOCK_TESTS))
+
+# per-beat latency histograms of full sectors at +5e-4 and -5e-4
+latency-hist: $(TOP_BIN)
+	@for name in reads_limit reads_limit_neg; do \
+	  set -- $$(awk -v t=$$name '$$1 == t' $(TOP_TESTS)); seed=$$2; budget=$$3; \
+	  $(TOP_RUN); \
+	  grep "^HIST" $(TOP_BUILD)/$$name.log | sed "s/^/$$name /"; \
+	  [ $$result = PASS ] || exit 1; \
+	done
