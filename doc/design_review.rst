@@ -26,16 +26,18 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - Every step of a read is detected. The step FIFO absorbs 320 surplus steps and als_out holds each beat
        to a fixed latency. The read-length limit, the 200-cycle read-gate gap and the late and overrun rules
        are specified.
-     - ``reads_limit`` top-level test (16 full sectors in one read at +5x10^-4, then two one-sector
-       reads after gaps of 200 cycles, 336 track-2 slips in all, no beat late beyond the bound and no
-       late or overrun bit); planned: a read past the limit
+     - ``reads_limit``, ``reads_limit_neg`` and ``reads_limit_std`` top-level tests (16 full sectors in one
+       read at +5x10^-4, -5x10^-4 and +2x10^-4, then two one-sector reads, every delivered bit against the
+       written bits, no late or overrun bit); ``read_late`` and ``read_past_limit`` in ``make test-slip``
+       (one read of 24 and of 28 full sectors at +5x10^-4, late beats and the overrun against the model)
    * - R2
      - A stream carries at most two LLRs per cycle, but track 2 delivers 2.001 bits per cycle at
        +5x10^-4, so every track-2 sector ended about 9 cycles late.
      - serious
      - Track-2 beats leave at the later of their due time and one cycle after the previous beat. The latency
        rises at most 10 cycles per sector and recovers in the preamble.
-     - planned: per-beat latency histogram per track at +/-5x10^-4
+     - latency of every beat against the intake cycle of its later bit in ``reads_limit`` and
+       ``reads_limit_neg``, histograms from ``make latency-hist``
    * - R3
      - Capture at two steps per cycle into one single-port SRAM lost every other step.
      - serious
@@ -63,7 +65,8 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - Every issued step, padding and look-ahead included, leaves each pass exactly once. Reads end with
        padding steps.
-     - ``reads`` top-level test (several reads in a row); in-order exit assertion in the detector checker
+     - ``reads`` top-level test (several reads in a row); ``reads_min_gap`` top-level test (six short reads
+       at +5x10^-4 at the minimum read-gate gap); in-order exit assertion in the detector checker
    * - R7
      - The forward unit of window w+2 overwrote the forward-metric store and reorder buffer of window w
        before they were read.
@@ -82,7 +85,9 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - Acquisition takes its error from a 3-tap pre-equalizer on the interpolated reader-2 samples with a
        loop delay of 10 cycles. Tracking uses y2 with a delay of 16 cycles and lower gains.
-     - planned: lock time and RMS phase error over seeds at +/-5x10^-4
+     - ``lock_pos`` and ``lock_neg`` top-level tests (one read with default noise at +5x10^-4 and
+       -5x10^-4 from a random phase, lock time and steady RMS phase error of the loop's phase register
+       against the channel's true phase); ``make lock`` runs them on 12 seeds each
    * - R10
      - At zero offset with the phase parked on the wrap boundary, jitter crossed it back and forth and added
        hundreds of slip steps per sector.
@@ -177,8 +182,8 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        fifteenth overruns the step FIFO.
      - serious
      - After a read at the limit the read gate must stay low for at least 210 cycles.
-     - ``reads_limit`` top-level test covers one read at the limit followed by short reads; back-to-back
-       reads at the limit are not tested yet
+     - ``reads_limit_gap`` in ``make test-slip`` (two reads of 16 full sectors at +5x10^-4 and one of one
+       sector, each after the minimum gap); ``reads_min_gap`` top-level test (short reads at the minimum gap)
    * - V3
      - A step FIFO overrun in a cycle that forms three steps drops the third. The read then ends at that
        cycle, so the closing step carries the sample of the dropped step's bit. The truncated sector's last
