@@ -283,18 +283,18 @@ static void det_push(als_model_t *m, als_step_t *s)
     als_det_push(&m->det, s);
 }
 
-/* steps formed in cycle c that find the step fifo full */
+/* steps of earlier cycles not issued up to cycle c + ALS_FIFO_ISSUE_LAG, plus those cycle c forms */
 static int fifo_overrun(als_model_t *m, int64_t c, int ns)
 {
     int64_t issue;
 
     while (m->held.count) {
         issue = *(int64_t *)als_queue_at(&m->held, 0);
-        if (issue >= c + ALS_FORM_LAT)
+        if (issue > c + ALS_FIFO_ISSUE_LAG)
             break;
         als_queue_pop(&m->held, NULL);
     }
-    return m->held.count + ns > ALS_STEP_FIFO;
+    return m->held.count + ns > ALS_FIFO_LIMIT;
 }
 
 /* track-2 sample queue */
@@ -447,9 +447,6 @@ void als_frm_back(als_model_t *m, int64_t c)
     int last_data[2] = {0, 0};
     int ns = 0;
     int closing = 0;
-    als_pairing_t pair_saved;
-    als_track_t track_saved[2];
-    int y1_saved;
     int64_t n;
     int lane;
     int i;
@@ -489,10 +486,6 @@ void als_frm_back(als_model_t *m, int64_t c)
         als_out_drain(m);
         return;
     }
-    pair_saved = m->pair;
-    track_saved[0] = m->track[0];
-    track_saved[1] = m->track[1];
-    y1_saved = m->back_y1_prev;
     m->det.bm_shift = (int)((m->csr.det >> 8) & 15);
     n = 2 * (c - f->c0);
 
@@ -535,17 +528,10 @@ void als_frm_back(als_model_t *m, int64_t c)
     if (m->read_steps == 0 && ns > 0)
         steps[0].lo |= 1u << SR_SOR;
 
-    /* The read ends before a cycle whose steps find the step fifo full. Its steps are dropped, the
-       cycle's pairing and framing are undone, and the steps that are left close the read. */
-    if (!f->first && fifo_overrun(m, c, ns)) {
-        m->pair = pair_saved;
-        m->track[0] = track_saved[0];
-        m->track[1] = track_saved[1];
-        m->back_y1_prev = y1_saved;
-        ns = 0;
-        last_step[0] = last_step[1] = -1;
+    /* an overrunning cycle is kept whole and closes the read, and later cycles are dropped */
+    if (!f->first && !f->last && fifo_overrun(m, c, ns)) {
         als_csr_event(&m->csr, STK_OVERRUN, c);
-        ns = read_end(m, c - 1, (int)((m->last_real.lo >> SR_BANK) & 1), steps, ns, last_step, last_data, 1);
+        ns = read_end(m, c, f->bank, steps, ns, last_step, last_data, 1);
         m->overrun = 1;
         closing = 1;
     } else if (f->last) {

@@ -445,13 +445,14 @@ typedef struct {
 
 #define ALS_BACK_LAG 13
 
-/* cycles from a step's stamp to its forming and to its earliest issue, from issue to leaving pass 2
-   (186 + 17 + 187 at full arrival), and from pass 2 to the port */
-#define ALS_FORM_LAT 17
+/* cycles from a step's stamp to its earliest issue, from issue to leaving pass 2 (186 + 17 + 187 at full
+   arrival) and from pass 2 to the port; intake cycle c overruns the step fifo when the steps formed
+   before it and not issued up to c + 14, with its own, exceed 506 */
 #define ALS_ISSUE_LAT 20
 #define ALS_EXIT_LAT 390
 #define ALS_OUT_LAT 7
-#define ALS_STEP_FIFO 512
+#define ALS_FIFO_ISSUE_LAG 14
+#define ALS_FIFO_LIMIT 506
 
 /* units of the block model */
 void als_csr_reset(als_csr_t *r);

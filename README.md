@@ -55,6 +55,9 @@ header `sw/als_regs.h`.
 | `make train-nnp` | perceptron training, which rewrites `dv/tests/cases/nnp_bank.txt` and `nnp_float.txt` |
 | `make synth` | ORFS synthesis of the full design on ASAP7 at the slow corner, outside `ci` (needs `FLOW_HOME`) |
 | `make twin-loop`, `make twin-ber` | loop and BER figures of the double-precision twin |
+| `make test-slip` | long top-level tests outside `ci`: `reads_limit_gap`, `read_late`, `read_past_limit` (`dv/tests/slip_tests.txt`) |
+| `make lock` | track-2 lock time and steady RMS phase error on 12 seeds at each of +5x10^-4 and -5x10^-4, worst case last (`dv/tests/lock_tests.txt`) |
+| `make latency-hist` | per-beat latency histograms of `reads_limit` and `reads_limit_neg` |
 
 Generated inputs are committed with their generator: `dv/tests/cases/bank_default.txt` (FIR start
 coefficients and 2-D target) comes from `dv/scripts/fit_targets.py` on channel seeds 1 (fit) and 2
@@ -67,10 +70,16 @@ timing-error word and pass-1 step with the bit-exact model.
 
 | result | figure | make target |
 |---|---|---|
-| top-level tests | 17 of 21 pass, 4 known failures (below) | `make test-top` |
+| top-level tests | 21 of 26 pass, 5 known failures (below) | `make test-top` |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4 (15 track-2 slips), 0 bit errors | `make test-top` (`zero_noise`, `zero_noise_offset`) |
 | slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1, 37 slips of each kind, one in mid-window and one on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
 | read-length limit | 16 full sectors in one read at +5x10^-4, then two one-sector reads, 663,552 bits per track, 336 track-2 slips, 0 bit errors, every track-1 beat at its due time, track-2 beats at most 10 cycles behind theirs | `make test-top` (`reads_limit`) |
+| read-length limit at -5x10^-4 and +2x10^-4 | the same reads, 663,552 bits per track each, 337 track-1 slips and 134 track-2 slips, 0 bit errors, no late or overrun bit | `make test-top` (`reads_limit_neg`, `reads_limit_std`) |
+| latency of every beat, from the intake cycle of its later bit to the port, LATENCY 590 | +5x10^-4: track 1 590 on 331,776 of 331,776 beats; track 2 590 to 600, 609 beats at 600. -5x10^-4: 590 on every beat of both tracks. +2x10^-4: track 1 590, track 2 590 to 594 | `make latency-hist`, `make test-top` |
+| reads at the minimum read-gate gap | six reads of 2,000 data bits at +5x10^-4 with gaps of 51 cycles, 0 bit errors, no late or overrun bit | `make test-top` (`reads_min_gap`) |
+| track-2 lock, 24 reads with default noise from random phases, 12 seeds each at +5x10^-4 and -5x10^-4 | worst lock time 286 bits against 400, worst steady RMS phase error 0.031 bit against 0.04 (means -0.011 to 0.000 bit, peaks at most 0.086 bit) | `make lock` |
+| back-to-back reads at the limit | two reads of 16 full sectors and one of one sector at +5x10^-4, each after the minimum read-gate gap, 608,256 beats per track, 617 track-2 slips, 0 bit errors, track 1 at 590 on every beat, track 2 at 590 to 600, no late or overrun bit | `make test-slip` (`reads_limit_gap`, 159 s) |
+| late beats past the limit | one read of 24 full sectors at +5x10^-4, then one sector: 100,281 track-1 beats late by up to 51 cycles, every beat of both tracks at the model's departure cycle, 0 bit errors, sticky LATE1 and LATE2 and no other bit | `make test-slip` (`read_late`, 132 s) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
 | bank swaps between back-to-back sectors at -5x10^-4 | both swaps land between the data fields of both tracks, no sector mixes banks | `make test-top` (`swap_skew`) |
 | noise cancellation, pass-2 over pass-1 errors | track 1: 0.436, 0.335, 0.272; track 2: 0.610, 0.506, 0.373 at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
@@ -83,6 +92,12 @@ timing-error word and pass-1 step with the bit-exact model.
 | mutants, deliberate test bugs applied to copies | 30 rows: 22 killed, 4 proved equivalent (M17, M18, M23, M30), 2 waived with reasons (M4, M27), 2 open survivors (M21, M22) | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of the design without the noise predictor and pass 2 | 876,660 cells, 118,068 um2, worst setup slack +135.5 ps at the slow corner before placement, 2 h 10 min | the flow of `make synth`, started by hand |
 | full `.ci/run` on a clean clone with an empty HOME | passes in 12 min 48 s on 8 cores (lint, test, elab, 30 mutants) | `.ci/run` |
+
+The lock tests read the loop's phase register once per cycle, check that it equals the model's phase of
+the cycle's first track-1 bit, and compare it with the channel's true relative phase. Lock time is the
+first bit of the read from which the phase error stays within 0.1 bit to the end of the read, and the
+steady window runs from bit 400 of the read to its end (8,130 bits, 4,065 samples). Each read holds a
+512-bit preamble, the sync mark and 8,000 data bits, with the default noise.
 
 The BER tests use the media-noise channel (jitter 0.10, AR 0.5, +2x10^-4) on evaluation seeds 41, 42 and
 43. The perceptron was trained on seeds 1001 to 1005 and its choices were made on seed 1006 (`make
@@ -112,10 +127,19 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
   upper limit on the gains.
 - Cross taps into y2 of half the own main tap make the track-2 loop lose lock at -5x10^-4, so the
   strong-crosstalk tests use half the main tap into y1 and 12/29 into y2.
-- Design review V3: a step FIFO overrun in a cycle that forms three steps drops the third, so the
-  truncated sector's last received bit loses its tlast. No test reads past the limit yet, and the model
-  does not model the late and overrun bits. V2: back-to-back reads at the limit (which need a 210-cycle
-  gap) are not tested.
+- `read_past_limit` (`make test-slip`): the RTL's step FIFO overruns about 10,000 cycles (about 10 surplus
+  steps) before the model's. The model counts a step as held in the 512-record FIFO from its forming
+  (stamp + 17) to its issue, which the specification does not give. Up to that point every beat, including
+  163,193 late track-1 beats, leaves at the model's cycle, and the truncated sectors' delivered bits equal
+  the written bits with tlast on the last received bit. The overrun fill is to be specified.
+- `overflow`: the RTL sets the sticky LATE1 and LATE2 bits when the sink stalls past the output buffer.
+  The output rule makes a beat late only when its bit leaves pass 2 fewer than 7 cycles before its due
+  time, which never happens in that test, and the model, which now models the late and overrun bits,
+  leaves them clear. Beats, drops and counters agree.
+- T2_LOCK flickers with the default noise and LOCK_THR of 48. In the `make lock` reads the loop is within
+  0.086 bit of the true phase from at most 286 bits on, but T2_LOCK is first set after 260 to 856 bits,
+  falls 37 to 52 times per read of 4,268 cycles and is set in only 20% to 30% of its cycles, so the
+  sticky lock-loss bit at the sync mark can be set by chance on a noisy channel.
 - Mutants M21 and M22 survive with neither a test nor a proof (`dv/mutants/open.tsv`, reported as known
   survivors), and the waivers of M4 and M27 rest on unproved reasoning. The table was drawn before
   als_nnp existed, so it holds no row of that unit.
@@ -126,11 +150,14 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
   placement, hold or fast-corner timing has been run. The committed `make synth` target was not run end to
   end; the figures come from the same flow started by hand.
 - The latency budget of 417 cycles (architecture manual) comes from stage depths measured with a probe
-  outside the make targets; `reads_limit` shows every beat on time at the limit with the default LATENCY.
+  outside the make targets. `reads_limit` shows every beat on time at the limit with the default LATENCY,
+  and `read_late` shows every late beat leaving 397 cycles after its step's issue, as the model derives
+  from the budget's depths.
 - `reset_traffic` spaces its reads 1,600 cycles apart, because reloading a bank with the perceptron after
   a reset takes about 1,400 cycles of APB writes.
 - `test-model`: the model's own least-squares fallback bank, with target (16, 2), misses track-2 lock at
   -5x10^-4 because the default tracking gains assume a target energy of about 1,700.
-- Not done yet: a read past the read-length limit, a per-beat latency histogram, track-2 lock time and
-  RMS phase error measured on the RTL, the per-port reset rules beyond `reset_traffic`, coverage, formal
-  proofs and layout.
+- Not done yet: the per-port reset rules beyond `reset_traffic`, coverage, formal proofs and layout.
+- The long slip tests (`make test-slip`) and the lock sweep (`make lock`) run outside `ci`. In `make
+  test-top`, `reads_limit_neg` and `reads_limit_std` took 114 s and 124 s on a loaded machine, where
+  `reads_limit` took 72 s, and `reads_min_gap`, `lock_pos` and `lock_neg` 5 s, 3 s and 4 s.
