@@ -79,6 +79,7 @@ timing-error word and pass-1 step with the bit-exact model.
 | reads at the minimum read-gate gap | six reads of 2,000 data bits at +5x10^-4 with gaps of 51 cycles, 0 bit errors, no late or overrun bit | `make test-top` (`reads_min_gap`) |
 | track-2 lock, 24 reads with default noise from random phases, 12 seeds each at +5x10^-4 and -5x10^-4 | worst lock time 286 bits against 400, worst steady RMS phase error 0.031 bit against 0.04 (means -0.011 to 0.000 bit, peaks at most 0.086 bit) | `make lock` |
 | back-to-back reads at the limit | two reads of 16 full sectors and one of one sector at +5x10^-4, each after the minimum read-gate gap, 608,256 beats per track, 617 track-2 slips, 0 bit errors, track 1 at 590 on every beat, track 2 at 590 to 600, no late or overrun bit | `make test-slip` (`reads_limit_gap`, 159 s) |
+| a read past the limit | one read of 28 full sectors at +5x10^-4, then one sector: 144,761 track-1 beats late by up to 75 cycles, the step FIFO overruns in the 27th sector of both tracks, which ends truncated with tlast on the last bit of the overrunning cycle, the rest of the read is dropped and the next read is delivered whole; every beat, tlast and departure cycle and every pass-1 step equal the model's, every delivered bit equals the written bit, sticky TRUNC1, TRUNC2, LATE1, LATE2 and OVERRUN as in the model | `make test-slip` (`read_past_limit`, 122 s) |
 | late beats past the limit | one read of 24 full sectors at +5x10^-4, then one sector: 100,281 track-1 beats late by up to 51 cycles, every beat of both tracks at the model's departure cycle, 0 bit errors, sticky LATE1 and LATE2 and no other bit | `make test-slip` (`read_late`, 132 s) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
 | bank swaps between back-to-back sectors at -5x10^-4 | both swaps land between the data fields of both tracks, no sector mixes banks | `make test-top` (`swap_skew`) |
@@ -127,11 +128,6 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
   upper limit on the gains.
 - Cross taps into y2 of half the own main tap make the track-2 loop lose lock at -5x10^-4, so the
   strong-crosstalk tests use half the main tap into y1 and 12/29 into y2.
-- `read_past_limit` (`make test-slip`): the RTL's step FIFO overruns about 10,000 cycles (about 10 surplus
-  steps) before the model's. The model counts a step as held in the 512-record FIFO from its forming
-  (stamp + 17) to its issue, which the specification does not give. Up to that point every beat, including
-  163,193 late track-1 beats, leaves at the model's cycle, and the truncated sectors' delivered bits equal
-  the written bits with tlast on the last received bit. The overrun fill is to be specified.
 - `overflow`: the RTL sets the sticky LATE1 and LATE2 bits when the sink stalls past the output buffer.
   The output rule makes a beat late only when its bit leaves pass 2 fewer than 7 cycles before its due
   time, which never happens in that test, and the model, which now models the late and overrun bits,
