@@ -307,7 +307,7 @@
     if ((als_mdl_sticky(model) & wanted) != wanted)
       fail($sformatf("model sticky %08h lacks a late, overrun or truncation bit", als_mdl_sticky(model)));
     note = $sformatf(
-        "%s, PAST truncated=%0d/%0d bits=%0d/%0d late_beats=%0d/%0d late_max=%0d/%0d sticky=%08h",
+        "%s, PAST truncated=%0d/%0d bits=%0d/%0d after_due=%0d/%0d after_due_max=%0d/%0d sticky=%08h",
         note,
         past_truncated[1],
         past_truncated[2],

@@ -155,5 +155,6 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
   -5x10^-4 because the default tracking gains assume a target energy of about 1,700.
 - Not done yet: the per-port reset rules beyond `reset_traffic`, coverage, formal proofs and layout.
 - The long slip tests (`make test-slip`) and the lock sweep (`make lock`) run outside `ci`. In `make
-  test-top`, `reads_limit_neg` and `reads_limit_std` took 114 s and 124 s on a loaded machine, where
-  `reads_limit` took 72 s, and `reads_min_gap`, `lock_pos` and `lock_neg` 5 s, 3 s and 4 s.
+  test-top`, `reads_limit_neg` took 53 s and `reads_limit` 55 s on a quiet machine, `reads_limit_std` 124 s
+  on a loaded one, and `reads_min_gap`, `lock_pos` and `lock_neg` 5 s, 3 s and 4 s. `make lock` took 35 s
+  and `make latency-hist` 108 s.
