@@ -99,16 +99,17 @@
     return text;
   endfunction
 
-  // the minimum gap after a read, with one track-2 slip more than the channel's drift gives
+  // The minimum gap after a read, counted with one track-2 slip more than the channel's drift gives and
+  // rounded up, so it lies at most two cycles above the rule.
   function automatic longint minimum_gap(longint start, longint stop);
     longint slips = track2_index_at(real'(stop)) - track2_index_at(real'(start)) - (stop - start) + 1;
     if (slips < 0) slips = 0;
     return GAP_BASE_CYCLES + (slips + 1) / 2;
   endfunction
 
-  // full sectors in reads of the given lengths, each after a read-gate gap of gap cycles, or of the
-  // minimum for a negative gap. Each track's
-  // preamble after a gap is lengthened so that 512 preamble bits follow the next read's start.
+  // Full sectors in reads of the given lengths, each after a read-gate gap of gap cycles, or of the
+  // minimum for a negative gap. Each track's preamble after a gap is lengthened so that 512 preamble bits
+  // follow the next read's start.
   task automatic plan_sector_reads(int counts[$], longint gap);
     longint next[2] = '{0, 0};
     longint start = READ_LEAD;
