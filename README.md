@@ -90,7 +90,7 @@ timing-error word and pass-1 step with the bit-exact model.
 | timing loop | 252,000 intake cycles, 496,162 samples per reader, 546 track-2 and 458 track-1 slips, 0 mismatches, 1 known failure | `make test-itr` |
 | reference model self-test | 1,605 checks, 1 known failure | `make test-model` |
 | channel self-test | 14 of 14 checks | `make test-chan` |
-| mutants, deliberate test bugs applied to copies | 30 rows: 22 killed, 4 proved equivalent (M17, M18, M23, M30), 2 waived with reasons (M4, M27), 2 open survivors (M21, M22) | `make mutants-ci`, `make mutant-proofs` |
+| mutants, deliberate test bugs applied to copies | 30 rows: 22 killed in the last full run, 4 proved equivalent (M17, M18, M23, M30), 2 waived with reasons (M4, M27), 2 open survivors (M21, M22). Of the 22, M7 and M10 name `overflow`, now a known failure, and the runner no longer counts them (rerun alone, the full table was not rerun) | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of the design without the noise predictor and pass 2 | 876,660 cells, 118,068 um2, worst setup slack +135.5 ps at the slow corner before placement, 2 h 10 min | the flow of `make synth`, started by hand |
 | full `.ci/run` on a clean clone with an empty HOME | passes in 12 min 48 s on 8 cores (lint, test, elab, 30 mutants) | `.ci/run` |
 
@@ -131,7 +131,8 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
 - `overflow`: the RTL sets the sticky LATE1 and LATE2 bits when the sink stalls past the output buffer.
   The output rule makes a beat late only when its bit leaves pass 2 fewer than 7 cycles before its due
   time, which never happens in that test, and the model, which now models the late and overrun bits,
-  leaves them clear. Beats, drops and counters agree.
+  leaves them clear. Beats, drops and counters agree. Mutants M7 and M10, whose row names `overflow`,
+  are not counted as killed while it fails.
 - T2_LOCK flickers with the default noise and LOCK_THR of 48. In the `make lock` reads the loop is within
   0.086 bit of the true phase from at most 286 bits on, but T2_LOCK is first set after 260 to 856 bits,
   falls 37 to 52 times per read of 4,268 cycles and is set in only 20% to 30% of its cycles, so the
