@@ -92,7 +92,7 @@ timing-error word and pass-1 step with the bit-exact model.
 | channel self-test | 14 of 14 checks | `make test-chan` |
 | mutants, deliberate test bugs applied to copies | 30 rows: 22 killed in the last full run, 4 proved equivalent (M17, M18, M23, M30), 2 waived with reasons (M4, M27), 2 open survivors (M21, M22). Of the 22, M7 and M10 name `overflow`, now a known failure, and the runner no longer counts them (rerun alone, the full table was not rerun) | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of the design without the noise predictor and pass 2 | 876,660 cells, 118,068 um2, worst setup slack +135.5 ps at the slow corner before placement, 2 h 10 min | the flow of `make synth`, started by hand |
-| full `.ci/run` on a clean clone with an empty HOME | passes in 12 min 48 s on 8 cores (lint, test, elab, 30 mutants) | `.ci/run` |
+| full `.ci/run` on a clean clone with an empty HOME | passes in 12 min 48 s on 8 cores (lint, test, elab, 30 mutants), measured before `reads_limit_neg`, `reads_limit_std`, `reads_min_gap`, `lock_pos` and `lock_neg` joined `make test-top`; not rerun | `.ci/run` |
 
 The lock tests read the loop's phase register once per cycle, check that it equals the model's phase of
 the cycle's first track-1 bit, and compare it with the channel's true relative phase. Lock time is the
