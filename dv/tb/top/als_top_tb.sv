@@ -534,6 +534,7 @@ module als_top_tb;
     pass1.compare();
     stream1.compare();
     stream2.compare();
+    slip_cycle();
   endtask
 
   // port values for the cycle now starting
@@ -1102,6 +1103,7 @@ module als_top_tb;
       if (swap_test) check_swap_banks();
       if (slip_steps != null && !limit_test) check_slip_steps();
       if (limit_test) check_limit_reads();
+      slip_conclude();
       if (reset_read >= 0 && resets != 1)
         fail($sformatf("%0d resets under traffic, expected 1", resets));
       if (te_compared == 0) fail("no te word was compared");
@@ -1355,6 +1357,7 @@ module als_top_tb;
       default: begin
         bit known;
         regs_configure(known);
+        if (!known) slip_configure(known);
         if (!known) begin
           fail($sformatf("unknown test %s", test_name));
           conclude(0);
@@ -1369,6 +1372,7 @@ module als_top_tb;
       stream1.written = written1;
       stream2.written = written2;
     end
+    slip_after_configure();
   endtask
 
   task automatic check_slip_steps();
@@ -1847,6 +1851,7 @@ module als_top_tb;
   endtask
 
   `include "als_top_regs.svh"
+  `include "als_top_slip.svh"
 
   initial begin
     static int unsigned value = 0;
