@@ -7,10 +7,10 @@ extern "C" {
 
 /* handles are chandles in systemverilog, pointers are output ints */
 
-/* the RTL has no capture SRAM yet, so by default its window answers PSLVERR and CAP_ARM is ignored;
-   build with ALS_MODEL_CAPTURE=1 for the capture model */
+/* the capture model is on by default; ALS_MODEL_CAPTURE=0 builds a model whose capture window answers
+   PSLVERR and ignores CAP_ARM */
 #ifndef ALS_MODEL_CAPTURE
-#define ALS_MODEL_CAPTURE 0
+#define ALS_MODEL_CAPTURE 1
 #endif
 
 /* block model */

@@ -1,7 +1,7 @@
 BUILD ?= build
 MODEL_SRC := dv/model
 MODEL_BUILD := $(BUILD)/model
-MODEL_CAPTURE ?= 0
+MODEL_CAPTURE ?= 1
 MODEL_CFLAGS := -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Wextra -I$(MODEL_SRC) -DALS_MODEL_CAPTURE=$(MODEL_CAPTURE)
 MODEL_C := $(MODEL_SRC)/als_model.c $(MODEL_SRC)/als_model_eq.c $(MODEL_SRC)/als_model_itr.c \
            $(MODEL_SRC)/als_model_frm.c $(MODEL_SRC)/als_model_det.c $(MODEL_SRC)/als_model_out.c \
