@@ -367,18 +367,45 @@ The error of cycle ``c`` is applied in cycle ``c + 10`` if ``c`` was an acquisit
 .. code-block:: text
 
    P(m)     = ea(m) << ACQ_KP + et(m) << TRK_KP
-   I(m + 1) = sat20(I(m) + ea(m) << ACQ_KI + et(m) << TRK_KI)
-   w(m)     = clamp(I(m) + P(m), -W_MAX, W_MAX)        W_MAX = 2^22 - 1 = 4,194,303
+   I(m + 1) = clamp(I(m) + ea(m) << ACQ_KI + et(m) << TRK_KI, -I_MAX, I_MAX)    I_MAX = 2^15 - 1 = 32,767
+   w(m)     = clamp(I(m) + P(m), -W_MAX, W_MAX)                                  W_MAX = 2^22 - 1 = 4,194,303
 
 An error is applied only within the read that produced it. The loop is locked (``T2_LOCK``) in tracking once
 32 consecutive tracking errors lie within plus or minus ``LOCK_THR``, and loses lock on the first error
 outside. T2_LOCK is updated when a tracking error is applied, is cleared at the first cycle of a read and
 holds after the read ends. The loop word is clamped just below 1/4 bit per bit. A larger negative word could
 make one track-1 bit take a track-2 slip and then a track-1 slip, which one lane cannot carry. The clamp
-holds for every error and gain, in acquisition and in tracking. ``I`` is not clamped further, because sat20
-keeps it within 1/32 bit per bit. It stores its own sum, not the clamped word. With the clamp ``tau`` stays
-at or above -3/8 and below 11/8 after every bit. Slips of either sign must be at least 64 track-1 bits
-apart. A bound checker asserts this.
+holds for every error and gain, in acquisition and in tracking. With the clamp ``tau`` stays at or above
+-3/8 and below 11/8 after every bit.
+
+``I`` is held within I_MAX, just below 2^-9 bit per bit, which is about four times the offset range of
+plus or minus 5x10^-4 (8,389 units). It stores its own sum, not the clamped word. The limit keeps the
+integrator within the pull-in range of the error detectors. With hard-clipped reader samples both detectors
+lose most of their slope, and an integrator that could reach 1/32 bit per bit was walked there during
+acquisition and never came back.
+
+Slips of either sign are at least 64 track-1 bits apart, and no cycle carries two slips. The step pairing
+and the metric spread rely on this. The logic does not enforce the spacing. It follows from the loop
+response when the gains lie in the usable range given with the LOOP register. Above that range the loop
+can slip on consecutive bits (with ACQ_KP and ACQ_KI at 15 it slipped once in about 15 bits on a
+near-full-scale tone), so the bound checker asserts the spacing and the single slip per cycle only for
+usable gains.
+
+Data without timing information
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An all-transition pattern (1010) puts all its energy at half the bit rate. The ADCs sample at the track-1
+bit rate, so they see such a track-2 pattern only through its cosine component. Its amplitude in the
+samples of both readers falls with the relative phase as ``|cos(pi tau)|`` and drops below one ADC step
+near ``tau = 1/2``. Because ``z`` and the decisions both alternate, the timing error is exactly zero for
+this pattern at every phase, and no baud-rate detector can get timing from it.
+
+During such a run ``P`` is zero and ``I`` keeps its value, so the loop coasts at the frequency it had
+when the run began, and slips follow that frequency. Track-2 decisions in an all-transition run are not
+guaranteed. With zero noise at +2x10^-4 the bit-exact model decided wrong about one track-2 bit in three
+among those centred 0.30 to 0.65 bit after a track-1 sample (1,632 of 5,250 in the first 15,000 bits of
+a sector), while all bits outside that band were right. A long run also lets the phase error of the
+coasting loop grow past half a bit, after which the decisions follow the shifted copy of the pattern.
 
 Framing and steps (als_frm)
 ---------------------------

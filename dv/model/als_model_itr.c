@@ -8,6 +8,7 @@
 #define TAU_SLIP2 (TAU_ONE + (TAU_ONE >> 3))
 #define TAU_SLIP1 (-(TAU_ONE >> 3))
 #define W_MAX ((TAU_ONE >> 2) - 1)
+#define I_MAX ((TAU_ONE >> 9) - 1)
 
 int als_farrow(int xm1, int x0, int xp1, int xp2, int mu)
 {
@@ -64,7 +65,8 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     w = l->integ + p;
     w = w > W_MAX ? W_MAX : (w < -W_MAX ? -W_MAX : w);
     l->word = w;
-    l->integ = als_sat(l->integ + ea * ((int64_t)1 << cfg->acq_ki) + et * ((int64_t)1 << cfg->trk_ki), 20);
+    l->integ += ea * ((int64_t)1 << cfg->acq_ki) + et * ((int64_t)1 << cfg->trk_ki);
+    l->integ = l->integ > I_MAX ? I_MAX : (l->integ < -I_MAX ? -I_MAX : l->integ);
 
     /* lock */
     if (trk_vld) {

@@ -9,7 +9,7 @@
 #include <string.h>
 
 #define TAU_UNIT (1.0 / 16777216.0)
-#define INTEGRATOR_LIMIT (524288.0 * TAU_UNIT)
+#define INTEGRATOR_LIMIT (32767.0 * TAU_UNIT)
 #define ACQ_DELAY 10
 #define TRK_DELAY 16
 #define STATES 16

@@ -14,7 +14,12 @@ module als_itr_sva (
     input logic [83:0] pos_s4,
     input logic [ 7:0] bin_s5,
     input logic [27:0] w_s2,
-    input logic [27:0] tau_q
+    input logic [27:0] tau_q,
+    input logic [15:0] int_q,
+    input logic [ 3:0] acq_kp,
+    input logic [ 3:0] acq_ki,
+    input logic [ 3:0] trk_kp,
+    input logic [ 3:0] trk_ki
 );
 
   localparam int TAU_W = 28;
@@ -23,6 +28,7 @@ module als_itr_sva (
   localparam int EIGHTH = ONE >> 3;
   localparam int SLIP_GAP = 64;
   localparam int W_MAX = (1 << (FRAC - 2)) - 1;
+  localparam int INT_LIMIT = (1 << (FRAC - 9)) - 1;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -86,11 +92,18 @@ module als_itr_sva (
     end
   end
 
+  // spacing is specified for the usable gain range only
+  logic gains_usable;
+
+  always_comb begin
+    gains_usable = acq_kp <= 4'd13 && acq_ki <= 4'd5 && trk_kp <= 4'd10 && trk_ki <= 4'd10;
+  end
+
   a_slip_spacing :
-  assert property (slip_now |-> slip_bit - last >= SLIP_GAP);
+  assert property (slip_now && gains_usable |-> slip_bit - last >= SLIP_GAP);
 
   a_one_slip_per_cycle :
-  assert property (itr_rd_o |-> itr_kind_o[1:0] == 2'd0 || itr_kind_o[3:2] == 2'd0);
+  assert property (itr_rd_o && gains_usable |-> itr_kind_o[1:0] == 2'd0 || itr_kind_o[3:2] == 2'd0);
 
   a_kind_code :
   assert property (itr_kind_o[1:0] != 2'd3 && itr_kind_o[3:2] != 2'd3);
@@ -136,6 +149,9 @@ module als_itr_sva (
   a_word_range :
   assert property (w_value >= -W_MAX && w_value <= W_MAX);
 
+  a_integrator_range :
+  assert property (int'(signed'(int_q)) >= -INT_LIMIT && int'(signed'(int_q)) <= INT_LIMIT);
+
   a_phase_range :
   assert property (tau_value >= -3 * EIGHTH && tau_value < ONE + 3 * EIGHTH);
 
@@ -166,5 +182,10 @@ bind als_itr als_itr_sva u_als_itr_sva (
     .pos_s4    (pos_s4),
     .bin_s5    (bin_pipe[0]),
     .w_s2      (w_s2),
-    .tau_q     (u_nco.tau_q)
+    .tau_q     (u_nco.tau_q),
+    .int_q     (u_loop.int_q),
+    .acq_kp    (csr_acq_kp_i),
+    .acq_ki    (csr_acq_ki_i),
+    .trk_kp    (csr_trk_kp_i),
+    .trk_ki    (csr_trk_ki_i)
 );

@@ -24,15 +24,17 @@ module als_itr_loop (
 
   localparam integer AGE_W = 12;
   localparam integer TERM_W = ALS_TED_W + 15;
-  localparam integer INT_W = 20;
+  localparam integer INT_W = 16;
   localparam integer SUM_W = TERM_W + 1;
   localparam [AGE_W-1:0] AGE_MAX = {1'b0, {(AGE_W - 1) {1'b1}}};
   localparam [AGE_W-1:0] AGE_TWO = 2;
   localparam [AGE_W-1:0] AGE_THREE = 3;
   localparam [AGE_W-1:0] ACQ_DLY = ALS_LOOP_DLY_ACQ[AGE_W-1:0];
   localparam [AGE_W-1:0] TRK_DLY = ALS_LOOP_DLY_TRK[AGE_W-1:0];
-  localparam signed [SUM_W-1:0] INT_MAX = (1 <<< (INT_W - 1)) - 1;
-  localparam signed [SUM_W-1:0] INT_MIN = -(1 <<< (INT_W - 1));
+  localparam integer INT_LIMIT = 32767;
+  localparam integer INT_FLOOR = -INT_LIMIT;
+  localparam signed [SUM_W-1:0] INT_MAX = INT_LIMIT[SUM_W-1:0];
+  localparam signed [SUM_W-1:0] INT_MIN = INT_FLOOR[SUM_W-1:0];
   localparam integer W_FLOOR = -ALS_LOOP_W_MAX;
   localparam signed [SUM_W-1:0] W_MAX = ALS_LOOP_W_MAX[SUM_W-1:0];
   localparam signed [SUM_W-1:0] W_MIN = W_FLOOR[SUM_W-1:0];
@@ -84,6 +86,8 @@ module als_itr_loop (
   end
 
   // integrator and loop word
+  // The integrator is held within 2^-9 bit per bit, four times the specified offset range. A wider
+  // range let clipped reader samples walk it past the pull-in range of the error detectors.
   // A read start on the port zeroes the integrator of the cycle after it, the first one that can
   // still be corrected.
   reg signed [INT_W-1:0] int_q;

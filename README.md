@@ -31,7 +31,7 @@ header `sw/als_regs.h`.
 | unit | contents |
 |---|---|
 | als_eq | intake with saturation counts, four 12-tap FIRs with 10-bit coefficients in two banks, LMS every fourth cycle with a delay of 16 cycles and two main taps of F11 and F22 held, track-1 Mueller-Muller timing error |
-| als_itr | cubic Farrow interpolators on both readers, one to three track-2 samples per cycle, second-order loop with acquisition (delay 10) and tracking (delay 16) gain sets, 16 phase bins, slips with wrap hysteresis |
+| als_itr | cubic Farrow interpolators on both readers, one to three track-2 samples per cycle, second-order loop with acquisition (delay 10) and tracking (delay 16) gain sets, integrator held within 2^-9 bit per bit, 16 phase bins, slips with wrap hysteresis |
 | als_frm | one-tap DFE decisions, preamble and sync-mark detection per track, step former that pairs each step with the loop decision of its own bit and a track-2 sample queue, 512-record step FIFO, closing and padding steps, known-data intake, LMS errors, track-2 timing error, first alignment FIFO |
 | als_det | windowed 16-state max-log-MAP with two engines, 64-step windows and 32-step warm-ups, slip steps with two branches per state, 12-bit modulo metrics with a carry-save ACS, 186 cycles from step in to LLR out; instantiated as pass 1 and pass 2 |
 | als_nnp | 20-8-8-8-8-2 perceptron in two fully unrolled lanes (736 multipliers), 8-bit weights and activations, 21-bit accumulators, 32-segment piecewise-linear tanh from a generated table, bank chosen per step, 16 cycles deep |
@@ -71,7 +71,7 @@ timing-error word and pass-1 step with the bit-exact model.
 
 | result | figure | make target |
 |---|---|---|
-| top-level tests | 17 of 21 pass, 4 known failures (below) | `make test-top` |
+| top-level tests | 17 of 21 passed on the last full run, with 4 known failures. `sat_deep` passes since the integrator limit, and the full list was not rerun after it | `make test-top` |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4 (15 track-2 slips), 0 bit errors | `make test-top` (`zero_noise`, `zero_noise_offset`) |
 | slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1, 37 slips of each kind, one in mid-window and one on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
 | read-length limit | 16 full sectors in one read at +5x10^-4, then two one-sector reads, 663,552 bits per track, 335 track-2 slips, 0 bit errors, every track-1 beat at its due time, track-2 beats at most 10 cycles behind theirs | `make test-top` (`reads_limit`) |
@@ -81,7 +81,7 @@ timing-error word and pass-1 step with the bit-exact model.
 | fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 598/605 (-1.2%), 322/348 (-7.5%), 244/244 (0.0%); track 2: 1,143/1,131 (+1.1%), 721/712 (+1.3%), 516/537 (-3.9%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` (118 s once built, on a loaded machine) |
 | noise predictor | 19 of 19 own tests, 43,456 steps bit-exact, 16 cycles from the window move to the output | `make test-nnp` |
 | detector pass | 12 of 12 own tests, 186 cycles from step in to LLR out at full arrival | `make test-det` |
-| timing loop | 252,000 intake cycles, 496,162 samples per reader, 546 track-2 and 458 track-1 slips, 0 mismatches, 1 known failure | `make test-itr` |
+| timing loop | 252,000 intake cycles, 496,151 samples per reader, 463 track-2 and 386 track-1 slips, 0 mismatches, and `acq_max_gain` alone (gains above the usable range) 24,000 cycles, 0 mismatches | `make test-itr` |
 | reference model self-test | 1,605 checks, 0 failures | `make test-model` |
 | channel self-test | 14 of 14 checks | `make test-chan` |
 | capture SRAM at the csr level | 6 tests on plain arrays and 6 on the macro models, 12 of 12 pass; every capture word read back against the steps sent, start, restart, arm and read timing at the cycle | `make test-csr` |
@@ -103,21 +103,21 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
 
 ## Known issues
 
-- All-transition data at zero noise (`all_transition`): track 1 is decided without errors, but track 2
-  decides 30,099 of 73,728 bits wrong in pass 2 (31,198 in pass 1), in the model as in the RTL. The
-  Mueller-Muller error is exactly zero for a 1010 pattern, so the track-2 loop coasts through the data
-  field on the frequency it acquired, and in the twin its phase error grows by about 0.03 bit per 1,000
-  bits until it passes half a bit and the decisions move to the shifted copy. Near a relative phase of half
-  a bit the track-2 pattern also shrinks to about one ADC step in the samples of both readers. The target
-  cannot fix either, and the loop would need a rule for data without timing information.
+- All-transition data at zero noise (`all_transition`, two sectors at +2x10^-4): track 1 is decided
+  without errors, but track 2 decides 28,401 of 73,728 bits wrong in pass 2 (29,376 in pass 1), in the
+  model as in the RTL. The test expects every bit right, which the architecture manual rules out for this
+  pattern (section Data without timing information). The ADCs see a 1010 track-2 pattern only through its
+  cosine component, which vanishes near a relative phase of half a bit, and the timing error is exactly
+  zero for it, so the loop coasts. In the bit-exact model (channel seed 1) the loop left the first
+  preamble at 1.86x10^-4 against 2x10^-4, so its phase error grew by 1.4x10^-5 bit per bit and passed
+  half a bit after about 36,000 bits. The second preamble met a phase error near half a bit, and tracking
+  drove the integrator to 3.74x10^-4, so a loop that has coasted does not reliably relock on a preamble in
+  tracking mode. A test of what is specified (track 1 exact, every track-2 bit delivered once, the loop
+  holding) needs a change to the top-level testbench that has not been made.
 - `backpressure` and `reads` fail on the pass-1 step check that was added with the second pass. The RTL
   marks track-2 known bits valid on a few steps where the model's known-data FIFO has already run dry. The
   specification does not give the cycle at which a known bit is taken, so it does not decide between
   them yet. Beats, LLRs and delivered bits match.
-- `sat_deep`: with the reader gain at 64 the ADC clips hard, the track-2 loop slips faster than the
-  64-bit spacing that its checker asserts, and track-2 bits come out wrong. `acq_max_gain` (timing-loop
-  testbench): with ACQ_KP and ACQ_KI at 15 the loop slips within a few bits. The specification sets no
-  upper limit on the gains.
 - Cross taps into y2 of half the own main tap make the track-2 loop lose lock at -5x10^-4, so the
   strong-crosstalk tests use half the main tap into y1 and 12/29 into y2.
 - Design review V3: a step FIFO overrun in a cycle that forms three steps drops the third, so the
