@@ -385,8 +385,9 @@ lose most of their slope, and an integrator that could reach 1/32 bit per bit wa
 acquisition and never came back.
 
 Slips of either sign are at least 64 track-1 bits apart, and no cycle carries two slips. The step pairing
-and the metric spread rely on this. The logic does not enforce the spacing. It follows from the loop
-response when the gains lie in the usable range given with the LOOP register. Above that range the loop
+and the metric spread rely on this. The logic does not enforce the spacing. It depends on the loop
+response and is required only with gains in the usable range given with the LOOP register, clipped
+reader samples included. Above that range the loop
 can slip on consecutive bits (with ACQ_KP and ACQ_KI at 15 it slipped once in about 15 bits on a
 near-full-scale tone), so the bound checker asserts the spacing and the single slip per cycle only for
 usable gains.

@@ -161,6 +161,9 @@ module als_itr_sva (
   c_slip1 :
   cover property (itr_rd_o && (itr_kind_o[1:0] == 2'd2 || itr_kind_o[3:2] == 2'd2));
 
+  c_integrator_limit :
+  cover property (int'(signed'(int_q)) == INT_LIMIT || int'(signed'(int_q)) == -INT_LIMIT);
+
   c_three_samples :
   cover property (rd_s4 && count_s4 == 3'd3);
 
