@@ -26,6 +26,7 @@ unit_test() {
   case $1 in
     det) echo test-det ;;
     itr) echo test-itr ;;
+    nnp) echo test-nnp ;;
     *) echo test-top ;;
   esac
 }
@@ -112,6 +113,7 @@ bench_of() {
     test-top*) echo build/top/obj/Vals_top_tb ;;
     test-det) echo build/det/obj/Vals_det_tb ;;
     test-itr) echo build/itr/obj/Vals_itr_tb ;;
+    test-nnp) echo build/nnp/obj/Vals_nnp_tb ;;
     *) return 1 ;;
   esac
 }
