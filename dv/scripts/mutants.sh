@@ -33,13 +33,16 @@ unit_test() {
 
 draw() {
   local unit=$1 count=$2 seed=$3 only=${4:-} kind want line file text op old new id
-  id=$(sed -n 's/^M\([0-9]*\)\t.*/\1/p' "$table" | sort -n | tail -1)
+  id=$(sed -n -e 's/^M\([0-9]*\)\t.*/\1/p' -e 's/^# left: M\([0-9]*\)\t.*/\1/p' "$table" | sort -n | tail -1)
   for kind in control data; do
     [ "$kind" = control ] && want=$(( (count + 1) / 2 )) || want=$(( count / 2 ))
     [ -z "$only" ] || { [ "$kind" = "$only" ] && want=$count || want=0; }
     while IFS= read -r line; do
       [ "$want" -gt 0 ] || break
       file=${line%%:*}; rest=${line#*:}; lno=${rest%%:*}; text=${rest#*:}
+      # a line already in the table is not drawn twice
+      awk -F'\t' -v f="$file" -v t="$(sed 's/^[[:space:]]*//' <<<"$text")" '$3 == f && $9 == t {found = 1} END {exit !found}' \
+        "$table" && continue
       for op in "${ops[@]}"; do
         old=${op%%@*}; new=${op#*@}
         if [[ "$text" == *"$old"* ]]; then
