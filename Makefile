@@ -11,7 +11,7 @@ export BUILD VERILATOR
 
 all: ci
 
-ci: lint test elab mutants-ci
+ci: lint test elab formal mutants-ci
 
 # verilator -Wall and slang on the shipped build
 lint:
@@ -32,6 +32,7 @@ include dv/tb/det/det.mk
 include dv/tb/itr/itr.mk
 include dv/tb/top/top.mk
 include dv/tb/nnp/nnp.mk
+include dv/formal/formal.mk
 
 test: test-chan test-model test-det test-itr test-top test-nnp
 

@@ -559,13 +559,14 @@ writes only a free bank. The bank bit is attached to every sample at the intake 
 with its step.
 
 A swap written in cycle ``q`` is pending from cycle ``q + 1``. It waits while the other bank is still
-draining, and in a cycle in which an APB write addressed to the other bank completes, whatever its
-response. Otherwise it is applied at the first cycle ``p`` at which the read gate is low, or at which both
-tracks' framing, as updated by the decisions of intake cycles up to ``p - 16``, is in idle or preamble.
-Samples of intake cycle ``p + 1`` and later carry the new bank bit. A swap therefore happens at once
-between reads and otherwise in a gap between the data fields of both tracks, so no sector of either track
-mixes banks. The old bank drains until the first step carrying the new bank has left the last pass, or
-until the pipeline is empty, and is then free.
+draining, and in both cycles of the access phase of an APB write addressed to the other bank, whatever its
+response. The response is decided in the first cycle and the write takes effect in the second, so a swap in
+either cycle would let the write land in the bank that has just become active. Otherwise it is applied at
+the first cycle ``p`` at which the read gate is low, or at which both tracks' framing, as updated by the
+decisions of intake cycles up to ``p - 16``, is in idle or preamble. Samples of intake cycle ``p + 1`` and
+later carry the new bank bit. A swap therefore happens at once between reads and otherwise in a gap between
+the data fields of both tracks, so no sector of either track mixes banks. The old bank drains until the
+first step carrying the new bank has left the last pass, or until the pipeline is empty, and is then free.
 
 Memories
 --------

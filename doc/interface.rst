@@ -338,7 +338,7 @@ Where requests meet
      - cannot meet, because APB writes only a free bank and LMS updates only a bank in use
    * - APB read and LMS update of one coefficient in one cycle
      - the read returns the value before the update
-   * - APB write to the bank that a swap activates, in the cycle the swap would apply
+   * - APB write to the bank that a swap activates, in either cycle of its access phase
      - the write completes and the swap is applied at the next cycle at which its rule holds
    * - SWAP written while a swap is pending
      - no effect; one swap is pending at most

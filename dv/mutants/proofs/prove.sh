@@ -16,6 +16,7 @@ sed "s/^module $module/module gold_$module/" "$root/$file" >"$dir/gold.v"
 "$root/dv/scripts/mutants.sh" patch "$1" >"$dir/mutant.v" || { echo "$1 line gone" >&2; exit 2; }
 sed "s/^module $module/module gate_$module/" "$dir/mutant.v" >"$dir/gate.v"
 cp "$miter" "$dir/miter.sv"
+others=$(ls "$root"/rtl/*/*.v | grep -vx "$root/$file" | tr '\n' ' ')
 
 # abc pdr unless the miter names another engine, as in "// engine: smtbmc yices, depth 3" for k-induction
 # on its own lemmas or "// engine: abc dprove"
@@ -28,7 +29,7 @@ fi
 # sequential equivalence by abc on the miter's bad output, uninitialized flops free in each copy
 if [ "$engine" = "abc dprove" ]; then
   yosys -q -l "$dir/yosys.log" -p "read_slang -I$root/rtl/include $dir/gold.v $dir/gate.v $dir/miter.sv \
-    $(ls "$root"/rtl/*/*.v | grep -vx "$root/$file" | tr '\n' ' ') --top ${module}_miter; prep -top ${module}_miter; chformal -remove; flatten; async2sync; dffunmap; \
+    $others --top ${module}_miter; prep -top ${module}_miter; chformal -remove; flatten; async2sync; dffunmap; \
     formalff -clk2ff; techmap; opt -fast; setundef -undriven -anyseq; aigmap; write_aiger -zinit $dir/miter.aig"
   (cd "$dir" && yosys-abc -c "read_aiger miter.aig; print_stats; dprove -v") | tee "$dir/abc.log"
   grep -q '^Networks are equivalent' "$dir/abc.log"
@@ -44,7 +45,7 @@ $depth
 $engine
 
 [script]
-read_slang -I$root/rtl/include gold.v gate.v miter.sv --top ${module}_miter
+read_slang -I$root/rtl/include gold.v gate.v miter.sv $others --top ${module}_miter
 prep -top ${module}_miter
 async2sync
 

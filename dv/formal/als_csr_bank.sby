@@ -1,0 +1,15 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I@ROOT@/rtl/include als_csr.v als_csr_counter.v als_csr_fv.sv --top als_csr_fv
+prep -top als_csr_fv
+async2sync
+
+[files]
+@ROOT@/rtl/csr/als_csr.v
+@ROOT@/rtl/csr/als_csr_counter.v
+@ROOT@/dv/formal/als_csr_fv.sv

@@ -1,0 +1,15 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I@ROOT@/rtl/include als_frm_fifo.v als_ram_1r1w.v als_frm_fifo_fv.sv --top als_frm_fifo_fv -G IN_LANES=2 -G BANKS=2 -G BANK_SEL_W=1 -G BANK_AW=1 -G BYPASS=0 -G HEAD_BOUND=2 -G PAIR_BOUND=2
+prep -top als_frm_fifo_fv
+async2sync
+
+[files]
+@ROOT@/rtl/frm/als_frm_fifo.v
+@ROOT@/rtl/common/als_ram_1r1w.v
+@ROOT@/dv/formal/als_frm_fifo_fv.sv

@@ -1,0 +1,132 @@
+module als_out_stream_fv #(
+    parameter integer DEPTH = 4
+) (
+    input wire        clk,
+    input wire        rst_n_free,
+    input wire        beat_vld,
+    input wire        beat_keep,
+    input wire        beat_last,
+    input wire        beat_first,
+    input wire [11:0] now,
+    input wire [11:0] due,
+    input wire        tready,
+    input wire [ 3:0] mark_free
+);
+
+  // reset in the first cycle, then at any time
+  reg init_q = 1'b1;
+  always @(posedge clk) init_q <= 1'b0;
+  wire rst_n = rst_n_free && !init_q;
+
+  localparam integer CNT_W = 4;
+
+  // One kept beat, chosen freely, carries 1 in its earlier LLR and every other beat 0. Because the
+  // stream never looks at the LLRs, checking that the chosen beat leaves exactly at its own place, with
+  // its own keep and last bits, covers every beat.
+  reg [CNT_W-1:0] mark_q;
+  wire [CNT_W-1:0] mark = init_q ? mark_free : mark_q;
+  always @(posedge clk) mark_q <= mark;
+
+  reg [CNT_W-1:0] kept_q;
+  reg [CNT_W-1:0] sent_q;
+  reg prev_vld_q;
+  reg prev_last_q;
+  reg prev_first_q;
+  reg [1:0] mark_bits_q;
+  reg stall_q;
+  reg [15:0] stall_data_q;
+  reg [1:0] stall_keep_q;
+  reg stall_last_q;
+  reg episode_q;
+  reg [CNT_W-1:0] prev_held_q;
+
+  wire tvalid;
+  wire [15:0] tdata;
+  wire [1:0] tkeep;
+  wire tlast;
+  wire late;
+  wire drop;
+  wire enddrop;
+  wire busy;
+
+  // The beat of the previous cycle is known kept or dropped from drop_o, so a beat's place is the count
+  // of kept beats before it, and a dropped beat shares its place with the next one.
+  wire prev_kept = prev_vld_q && !drop;
+  wire [CNT_W-1:0] kept = kept_q + {{(CNT_W - 1) {1'b0}}, prev_kept};
+  wire [CNT_W-1:0] held = kept - sent_q;
+  wire marked = kept == mark;
+  wire [13:0] beat = {beat_last, beat_keep, 11'd0, marked};
+  wire send = tvalid && tready;
+
+  als_out_stream dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now_i       (now),
+      .beat_vld_i  (beat_vld),
+      .beat_i      (beat),
+      .beat_first_i(beat_first),
+      .beat_due_i  (due),
+      .tvalid_o    (tvalid),
+      .tdata_o     (tdata),
+      .tkeep_o     (tkeep),
+      .tlast_o     (tlast),
+      .tready_i    (tready),
+      .late_o      (late),
+      .drop_o      (drop),
+      .enddrop_o   (enddrop),
+      .busy_o      (busy)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_q <= {CNT_W{1'b0}};
+      sent_q <= {CNT_W{1'b0}};
+      prev_vld_q <= 1'b0;
+      prev_last_q <= 1'b0;
+      prev_first_q <= 1'b0;
+      prev_held_q <= {CNT_W{1'b0}};
+      stall_q <= 1'b0;
+      stall_data_q <= 16'd0;
+      stall_keep_q <= 2'd0;
+      stall_last_q <= 1'b0;
+      episode_q <= 1'b0;
+      mark_bits_q <= 2'd0;
+    end else begin
+      kept_q <= kept;
+      sent_q <= sent_q + {{(CNT_W - 1) {1'b0}}, send};
+      prev_vld_q <= beat_vld;
+      prev_last_q <= beat_last;
+      prev_first_q <= beat_first;
+      prev_held_q <= held;
+      if (beat_vld && marked) begin
+        mark_bits_q <= {beat_last, beat_keep};
+      end
+      stall_q <= tvalid && !tready;
+      stall_data_q <= tdata;
+      stall_keep_q <= tkeep;
+      stall_last_q <= tlast;
+      // a sector end kept while the buffer is full starts an overflow episode, a kept first beat ends it
+      if (prev_kept && prev_last_q && prev_held_q >= DEPTH) begin
+        episode_q <= 1'b1;
+      end else if (prev_kept && prev_first_q) begin
+        episode_q <= 1'b0;
+      end
+    end
+  end
+
+  wire sent_marked = sent_q == mark;
+
+  // order, nothing lost or duplicated, stall hold, drops only on overflow
+  always @* begin
+    if (rst_n) begin
+      assert (held <= DEPTH + 3);
+      assert (!tvalid || held != 0);
+      assert (!tvalid || (tdata == {15'd0, sent_marked} && tkeep[0]));
+      assert (!(tvalid && sent_marked) || {tlast, tkeep[1]} == mark_bits_q);
+      assert (!stall_q || (tvalid && tdata == stall_data_q && tkeep == stall_keep_q &&
+                           tlast == stall_last_q));
+      assert (!(drop && prev_vld_q) || prev_held_q >= DEPTH || episode_q);
+    end
+  end
+
+endmodule

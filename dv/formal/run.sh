@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# run.sh [NAME ...]   every proof of this folder, or the named ones; fails on a proof that fails or
+# does not finish, except a known failure
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${BUILD:-build}
+[[ $build = /* ]] || build=$root/$build
+work=$build/formal
+limit=${FORMAL_TIMEOUT:-1200}
+mkdir -p "$work"
+
+# output buffer of four beats for als_out_stream, the rest of the header as shipped
+inc=$work/inc
+mkdir -p "$inc"
+sed 's/^localparam integer ALS_OUT_BUF_DEPTH = .*;/localparam integer ALS_OUT_BUF_DEPTH = 4;/' \
+  "$root/rtl/include/als_defs.vh" >"$inc/als_defs.vh"
+grep -q '^localparam integer ALS_OUT_BUF_DEPTH = 4;' "$inc/als_defs.vh" || { echo "formal: no ALS_OUT_BUF_DEPTH"; exit 1; }
+
+names=("$@")
+[ ${#names[@]} -gt 0 ] || names=($(cd "$root/dv/formal" && ls *.sby | sed 's/\.sby$//'))
+
+known() {
+  grep -qx "formal $1" <(sed -e 's/[[:space:]]*#.*$//' "$root/dv/tests/known_failures.txt")
+}
+
+fail=0
+passed=0
+known_num=0
+start_all=$(date +%s)
+for name in "${names[@]}"; do
+  src=$root/dv/formal/$name.sby
+  [ -f "$src" ] || { echo "formal: no $name.sby"; fail=1; continue; }
+  sed -e "s|@ROOT@|$root|g" -e "s|@INC@|$inc|g" "$src" >"$work/$name.sby"
+  engine=$(awk '/^\[engines\]/ {getline; print; exit}' "$src")
+  mode=$(sed -n 's/^mode //p' "$src")
+  depth=$(sed -n 's/^depth //p' "$src")
+  if [ "$mode" = prove ]; then scope="unbounded"; else scope="bounded, depth ${depth:-20}"; fi
+  start=$(date +%s)
+  timeout "$limit" sby -f -d "$work/$name" "$work/$name.sby" >"$work/$name.log" 2>&1
+  status=$?
+  took=$(( $(date +%s) - start ))
+  if [ $status -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$work/$name.log"; then
+    result=PASS
+    passed=$((passed + 1))
+  elif [ $status -eq 124 ]; then
+    result="FAIL (not finished in ${limit}s)"
+  else
+    result="FAIL ($(grep -m1 -oE 'failed assertion .* step [0-9]+|DONE \(.*\)' "$work/$name.log" || echo 'no result, see log'))"
+  fi
+  echo "$result $name: $engine, $mode, $scope, ${took}s, log=$work/$name.log"
+  if [ "$result" != PASS ]; then
+    if known "$name"; then
+      echo "KNOWN FAIL formal $name"
+      known_num=$((known_num + 1))
+    else
+      fail=1
+    fi
+  fi
+done
+echo "formal: $passed of ${#names[@]} proved, $known_num known failures, $(( $(date +%s) - start_all ))s"
+exit $fail

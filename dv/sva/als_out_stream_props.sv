@@ -1,0 +1,96 @@
+module als_out_stream_props #(
+    parameter int DEPTH = 256
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        beat_vld_i,
+    input logic [13:0] beat_i,
+    input logic        beat_first_i,
+    input logic        tvalid_o,
+    input logic [15:0] tdata_o,
+    input logic [ 1:0] tkeep_o,
+    input logic        tlast_o,
+    input logic        tready_i,
+    input logic        drop_o
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Reference queue of kept beats. A beat is known kept one cycle later from drop_o.
+  logic [18:0] model[$];
+  logic prev_vld;
+  logic [13:0] prev_beat;
+  logic prev_first;
+  int prev_held;
+  logic episode;
+  int held;
+  logic prev_kept;
+  logic [18:0] expect_word;
+
+  always_comb begin
+    prev_kept = prev_vld && !drop_o;
+    held = model.size() + int'(prev_kept);
+    if (model.size() > 0) expect_word = model[0];
+    else expect_word = {2'b00, prev_beat[11:6], 2'b00, prev_beat[5:0], prev_beat[12], 1'b1, prev_beat[13]};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model.delete();
+      prev_vld <= 1'b0;
+      prev_beat <= '0;
+      prev_first <= 1'b0;
+      prev_held <= 0;
+      episode <= 1'b0;
+    end else begin
+      if (prev_kept) begin
+        model.push_back({2'b00, prev_beat[11:6], 2'b00, prev_beat[5:0], prev_beat[12], 1'b1, prev_beat[13]});
+      end
+      if (tvalid_o && tready_i && held > 0) void'(model.pop_front());
+      prev_vld <= beat_vld_i;
+      prev_beat <= beat_i;
+      prev_first <= beat_first_i;
+      prev_held <= held;
+      if (prev_kept && prev_beat[13] && prev_held >= DEPTH) episode <= 1'b1;
+      else if (prev_kept && prev_first) episode <= 1'b0;
+    end
+  end
+
+  // order, nothing lost or duplicated
+  a_port_held :
+  assert property (tvalid_o |-> held > 0);
+
+  a_port_order :
+  assert property (tvalid_o |-> {tdata_o, tkeep_o, tlast_o} == expect_word);
+
+  a_buffer_bound :
+  assert property (held <= DEPTH + 3);
+
+  // stall hold
+  a_stall_hold :
+  assert property (tvalid_o && !tready_i |=> tvalid_o && $stable(tdata_o) && $stable(tkeep_o) &&
+                   $stable(tlast_o));
+
+  // drops only on overflow
+  a_drop_full :
+  assert property (drop_o && prev_vld |-> prev_held >= DEPTH || episode);
+
+endmodule
+
+bind als_out_stream als_out_stream_props #(
+    .DEPTH(ALS_OUT_BUF_DEPTH)
+) u_als_out_stream_props (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .beat_vld_i  (beat_vld_i),
+    .beat_i      (beat_i),
+    .beat_first_i(beat_first_i),
+    .tvalid_o    (tvalid_o),
+    .tdata_o     (tdata_o),
+    .tkeep_o     (tkeep_o),
+    .tlast_o     (tlast_o),
+    .tready_i    (tready_i),
+    .drop_o      (drop_o)
+);
