@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# run.sh [NAME ...]   every proof of this folder, or the named ones; fails on a proof that fails or
-# does not finish, except a known failure
+# run.sh [NAME ...]   every proof of this folder, or the named ones, two at a time; fails on a proof
+# that fails or does not finish, except a known failure
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-build}
@@ -23,13 +23,11 @@ known() {
   grep -qx "formal $1" <(sed -e 's/[[:space:]]*#.*$//' "$root/dv/tests/known_failures.txt")
 }
 
-fail=0
-passed=0
-known_num=0
-start_all=$(date +%s)
-for name in "${names[@]}"; do
-  src=$root/dv/formal/$name.sby
-  [ -f "$src" ] || { echo "formal: no $name.sby"; fail=1; continue; }
+jobs_max=${FORMAL_JOBS:-2}
+
+# one proof, its result line in NAME.result
+prove() {
+  local name=$1 src=$root/dv/formal/$1.sby engine mode depth scope start status took result
   sed -e "s|@ROOT@|$root|g" -e "s|@INC@|$inc|g" "$src" >"$work/$name.sby"
   engine=$(awk '/^\[engines\]/ {getline; print; exit}' "$src")
   mode=$(sed -n 's/^mode //p' "$src")
@@ -41,20 +39,40 @@ for name in "${names[@]}"; do
   took=$(( $(date +%s) - start ))
   if [ $status -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$work/$name.log"; then
     result=PASS
-    passed=$((passed + 1))
   elif [ $status -eq 124 ]; then
     result="FAIL (not finished in ${limit}s)"
   else
     result="FAIL ($(grep -m1 -oE 'failed assertion .* step [0-9]+|DONE \(.*\)' "$work/$name.log" || echo 'no result, see log'))"
   fi
-  echo "$result $name: $engine, $mode, $scope, ${took}s, log=$work/$name.log"
-  if [ "$result" != PASS ]; then
-    if known "$name"; then
-      echo "KNOWN FAIL formal $name"
-      known_num=$((known_num + 1))
-    else
-      fail=1
-    fi
+  echo "$result $name: $engine, $mode, $scope, ${took}s, log=$work/$name.log" >"$work/$name.result"
+}
+
+start_all=$(date +%s)
+for name in "${names[@]}"; do
+  rm -f "$work/$name.result"
+  [ -f "$root/dv/formal/$name.sby" ] || continue
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n || true; done
+  prove "$name" &
+done
+wait
+
+fail=0
+passed=0
+known_num=0
+for name in "${names[@]}"; do
+  if [ ! -f "$work/$name.result" ]; then
+    echo "FAIL $name: no proof or no result"
+    fail=1
+    continue
+  fi
+  cat "$work/$name.result"
+  if grep -q '^PASS ' "$work/$name.result"; then
+    passed=$((passed + 1))
+  elif known "$name"; then
+    echo "KNOWN FAIL formal $name"
+    known_num=$((known_num + 1))
+  else
+    fail=1
   fi
 done
 echo "formal: $passed of ${#names[@]} proved, $known_num known failures, $(( $(date +%s) - start_all ))s"

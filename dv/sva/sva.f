@@ -7,3 +7,4 @@ dv/sva/als_out_sva.sv
 dv/sva/als_nnp_sva.sv
 dv/sva/als_fifo_props.sv
 dv/sva/als_out_stream_props.sv
+dv/sva/als_bank_props.sv
