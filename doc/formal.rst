@@ -54,17 +54,28 @@ top-level tests and has no proof.
 Results
 -------
 
+The run times below were measured with ``make formal`` on a shared machine under heavy load, two proofs
+at a time, 307 s in all.
+
 .. list-table::
    :header-rows: 1
 
    * - proof
      - result
+     - run time
    * - als_frm_align
      - proved
+     - 38 s
    * - als_frm_step
      - proved
+     - 199 s
    * - als_out_stream
      - proved
+     - 145 s
    * - als_csr_bank
      - fails in 6 cycles: a swap applied in the first cycle of an APB write to the free bank lets the
        write land in the bank it has just activated, against the swap rule of the architecture manual
+     - 162 s
+
+The step buffer of als_det, the window of als_nnp and the progress of a due beat through als_out have no
+proof yet.

@@ -40,7 +40,7 @@ header `sw/als_regs.h`.
 
 ## Running
 
-`make ci` runs lint, the tests, elaboration and the mutants of every unit in the table.
+`make ci` runs lint, the tests, elaboration, the formal proofs and the mutants of every unit in the table.
 `.ci/run` installs what is missing and calls it.
 
 | target | what it runs |
@@ -48,6 +48,7 @@ header `sw/als_regs.h`.
 | `make lint` | Verilator `-Wall` and slang on the RTL of `rtl/als.f` |
 | `make elab` | Yosys `read_slang`, fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | `test-chan`, `test-model`, `test-nnp`, `test-det`, `test-itr` and `test-top` |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (`doc/formal.rst`), two at a time |
 | `make mutants-ci` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against the one test its row names |
 | `make mutants` | every row of the table |
 | `make mutant-proofs` | equivalence proofs of the rows listed in `dv/mutants/equivalent.tsv` |
@@ -80,9 +81,10 @@ timing-error word and pass-1 step with the bit-exact model.
 | timing loop | 252,000 intake cycles, 496,162 samples per reader, 546 track-2 and 458 track-1 slips, 0 mismatches, 1 known failure | `make test-itr` |
 | reference model self-test | 1,605 checks, 1 known failure | `make test-model` |
 | channel self-test | 14 of 14 checks | `make test-chan` |
-| mutants, deliberate test bugs applied to copies | 30 rows: 22 killed, 4 proved equivalent (M17, M18, M23, M30), 2 waived with reasons (M4, M27), 2 open survivors (M21, M22) | `make mutants-ci`, `make mutant-proofs` |
+| formal proofs, unbounded (abc pdr) at reduced sizes | alignment FIFO 38 s, step FIFO 199 s, output stream 145 s proved; bank ownership of als_csr fails in 6 cycles (known issue); 307 s for `make formal`, two at a time, on a shared and loaded machine | `make formal` |
+| mutants, deliberate test bugs applied to copies | 34 rows: 24 killed, 7 proved equivalent (M17, M18, M21, M23, M30, M33, M35), 2 waived with reasons (M4, M27), 1 open survivor (M22); the 4 als_nnp rows run against `test-nnp`, and six more als_nnp draws (M36 to M41) left the table because they do not build | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of the design without the noise predictor and pass 2 | 876,660 cells, 118,068 um2, worst setup slack +135.5 ps at the slow corner before placement, 2 h 10 min | the flow of `make synth`, started by hand |
-| full `.ci/run` on a clean clone with an empty HOME | passes in 12 min 48 s on 8 cores (lint, test, elab, 30 mutants) | `.ci/run` |
+| full `.ci/run` on a clean clone with an empty HOME | passes in 12 min 48 s on 8 cores (lint, test, elab, 30 mutants), measured before `formal` and the als_nnp mutants joined `ci` and not run since | `.ci/run` |
 
 The BER tests use the media-noise channel (jitter 0.10, AR 0.5, +2x10^-4) on evaluation seeds 41, 42 and
 43. The perceptron was trained on seeds 1001 to 1005 and its choices were made on seed 1006 (`make
@@ -116,9 +118,15 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
   truncated sector's last received bit loses its tlast. No test reads past the limit yet, and the model
   does not model the late and overrun bits. V2: back-to-back reads at the limit (which need a 210-cycle
   gap) are not tested.
-- Mutants M21 and M22 survive with neither a test nor a proof (`dv/mutants/open.tsv`, reported as known
-  survivors), and the waivers of M4 and M27 rest on unproved reasoning. The table was drawn before
-  als_nnp existed, so it holds no row of that unit.
+- Bank ownership (`make formal`, proof `als_csr_bank`, a known failure): a swap applied in the first
+  cycle of an APB write to the free bank makes that bank active, and the write then lands in it in the
+  second cycle without PSLVERR. The architecture manual now holds the swap in both cycles of such a
+  write. als_csr and the reference model still follow the old rule.
+- The bound checkers added with the formal proofs (`dv/sva/als_fifo_props.sv`, `als_out_stream_props.sv`,
+  `als_bank_props.sv`) have been run in `backpressure`, `overflow` and `swap_skew` only, where none of
+  them fired. The rest of `test-top` has not been run with them.
+- Mutant M22 survives with neither a test nor a proof (`dv/mutants/open.tsv`, reported as a known
+  survivor), and the waivers of M4 and M27 rest on unproved reasoning.
 - The capture SRAM is not built. CAP_ARM has no effect and every access to the capture window returns
   PSLVERR.
 - Synthesis has not been run on the full design. The figures above leave out the noise predictor (about
@@ -132,5 +140,5 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
 - `test-model`: the model's own least-squares fallback bank, with target (16, 2), misses track-2 lock at
   -5x10^-4 because the default tracking gains assume a target energy of about 1,700.
 - Not done yet: a read past the read-length limit, a per-beat latency histogram, track-2 lock time and
-  RMS phase error measured on the RTL, the per-port reset rules beyond `reset_traffic`, coverage, formal
-  proofs and layout.
+  RMS phase error measured on the RTL, the per-port reset rules beyond `reset_traffic`, coverage, a proof
+  that LMS updates only a bank in use (a bound assertion checks it in the top-level tests), and layout.
