@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # run.sh [NAME ...]   every proof of this folder, or the named ones, two at a time; fails on a proof
-# that fails or does not finish, except a known failure
+# that fails or does not finish, except a known failure that ends in a counterexample
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-build}
@@ -8,6 +8,9 @@ build=${BUILD:-build}
 work=$build/formal
 limit=${FORMAL_TIMEOUT:-1200}
 mkdir -p "$work"
+for tool in sby yosys yosys-abc; do
+  command -v "$tool" >/dev/null || { echo "formal: $tool not found"; exit 1; }
+done
 
 # output buffer of four beats for als_out_stream, the rest of the header as shipped
 inc=$work/inc
@@ -68,7 +71,7 @@ for name in "${names[@]}"; do
   cat "$work/$name.result"
   if grep -q '^PASS ' "$work/$name.result"; then
     passed=$((passed + 1))
-  elif known "$name"; then
+  elif known "$name" && grep -q '^FAIL (failed assertion' "$work/$name.result"; then
     echo "KNOWN FAIL formal $name"
     known_num=$((known_num + 1))
   else
