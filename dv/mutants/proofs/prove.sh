@@ -36,6 +36,19 @@ if [ "$engine" = "abc dprove" ]; then
   exit
 fi
 
+# Structural equivalence by yosys equiv on two wrappers of the module from the miter file, which may
+# constrain inputs the same way in both. Nets named on a "// blacklist:" line are left unmatched, so
+# only their users must agree, and every register and output must be proved equal by induction.
+if [ "$engine" = "yosys equiv" ]; then
+  sed -n 's|^// blacklist: ||p' "$miter" | tr ' ' '\n' >"$dir/blacklist"
+  yosys -q -l "$dir/yosys.log" -p "read_slang -I$root/rtl/include $dir/gold.v $dir/gate.v $dir/miter.sv \
+    $others --top ${module}_gold_wrap --top ${module}_gate_wrap; proc; opt_clean; async2sync; \
+    equiv_make -blacklist $dir/blacklist ${module}_gold_wrap ${module}_gate_wrap equiv; hierarchy -top equiv; \
+    equiv_simple -seq 2; equiv_induct; tee -o $dir/status.log equiv_status -assert"
+  cat "$dir/status.log"
+  exit
+fi
+
 cat >"$dir/proof.sby" <<SBY
 [options]
 mode prove
