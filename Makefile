@@ -11,7 +11,7 @@ export BUILD VERILATOR
 
 all: ci
 
-ci: lint test elab mutants-ci coverage
+ci: lint test elab formal mutants-ci coverage
 
 # verilator -Wall and slang on the shipped build
 lint:
@@ -34,6 +34,7 @@ include dv/tb/top/top.mk
 include dv/tb/nnp/nnp.mk
 include dv/tb/csr/csr.mk
 include dv/cov/cov.mk
+include dv/formal/formal.mk
 
 test: test-chan test-model test-det test-itr test-top test-nnp test-csr
 

@@ -41,6 +41,7 @@ header `sw/als_regs.h`.
 ## Running
 
 `make ci` runs lint, the tests, elaboration, the mutants of every unit in the table and coverage.
+`make ci` runs lint, the tests, elaboration, the formal proofs and the mutants of every unit in the table.
 `.ci/run` installs what is missing and calls it.
 
 | target | what it runs |
@@ -48,6 +49,8 @@ header `sw/als_regs.h`.
 | `make lint` | Verilator `-Wall` and slang on the RTL of `rtl/als.f` |
 | `make elab` | Yosys `read_slang`, fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | `test-chan`, `test-model`, `test-nnp`, `test-det`, `test-itr`, `test-top` and `test-csr` |
+| `make test` | `test-chan`, `test-model`, `test-nnp`, `test-det`, `test-itr` and `test-top` |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (`doc/formal.rst`), two at a time |
 | `make mutants-ci` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each against the one test its row names |
 | `make mutants` | every row of the table |
 | `make mutant-proofs` | equivalence proofs of the rows listed in `dv/mutants/equivalent.tsv` |
@@ -76,6 +79,7 @@ timing-error word and pass-1 step with the bit-exact model.
 | result | figure | make target |
 |---|---|---|
 | top-level tests | 21 of 26 pass, 5 known failures (below) | `make test-top` |
+| top-level tests | 17 of 21 pass, 4 known failures (below), none of them from the bound checkers of the formal properties | `make test-top` |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4 (15 track-2 slips), 0 bit errors | `make test-top` (`zero_noise`, `zero_noise_offset`) |
 | slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1, 37 slips of each kind, one in mid-window and one on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
 | read-length limit | 16 full sectors in one read at +5x10^-4, then two one-sector reads, 663,552 bits per track, 336 track-2 slips, 0 bit errors, every track-1 beat at its due time, track-2 beats at most 10 cycles behind theirs | `make test-top` (`reads_limit`) |
@@ -108,6 +112,10 @@ the cycle's first track-1 bit, and compare it with the channel's true relative p
 first bit of the read from which the phase error stays within 0.1 bit to the end of the read, and the
 steady window runs from bit 400 of the read to its end (8,130 bits, 4,065 samples). Each read holds a
 512-bit preamble, the sync mark and 8,000 data bits, with the default noise.
+| formal proofs, unbounded (abc pdr) at reduced sizes | alignment FIFO 38 s, step FIFO 199 s, output stream 145 s proved; bank ownership of als_csr fails in 6 cycles (known issue); 307 s for `make formal`, two at a time, on a shared and loaded machine | `make formal` |
+| mutants, deliberate test bugs applied to copies | 34 rows: 24 killed, 7 proved equivalent (M17, M18, M21, M23, M30, M33, M35), 2 waived with reasons (M4, M27), 1 open survivor (M22); the 4 als_nnp rows run against `test-nnp`, and six more als_nnp draws (M36 to M41) left the table because they do not build | `make mutants-ci`, `make mutant-proofs` |
+| synthesis of the design without the noise predictor and pass 2 | 876,660 cells, 118,068 um2, worst setup slack +135.5 ps at the slow corner before placement, 2 h 10 min | the flow of `make synth`, started by hand |
+| full `.ci/run` on a clean clone with an empty HOME | passes in 12 min 48 s on 8 cores (lint, test, elab, 30 mutants), measured before `formal` and the als_nnp mutants joined `ci` and not run since | `.ci/run` |
 
 The BER tests use the media-noise channel (jitter 0.10, AR 0.5, +2x10^-4) on evaluation seeds 41, 42 and
 43. The perceptron was trained on seeds 1001 to 1005 and its choices were made on seed 1006 (`make
@@ -158,6 +166,18 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
 - `all_transition_lms`: on 1010 data the default target's null gives zero LMS errors, so no coefficient
   adapts and the generic LMS check fails, in the model as in the RTL. T2_LOCK stays set in every poll of
   the data fields, LOCKLOSS stays clear and the coefficients equal the model's.
+- Design review V3: a step FIFO overrun in a cycle that forms three steps drops the third, so the
+  truncated sector's last received bit loses its tlast. No test reads past the limit yet, and the model
+  does not model the late and overrun bits. V2: back-to-back reads at the limit (which need a 210-cycle
+  gap) are not tested.
+- Bank ownership (`make formal`, proof `als_csr_bank`, a known failure): a swap applied in the first
+  cycle of an APB write to the free bank makes that bank active, and the write then lands in it in the
+  second cycle without PSLVERR. The architecture manual now holds the swap in both cycles of such a
+  write. als_csr and the reference model still follow the old rule.
+- Mutant M22 survives with neither a test nor a proof (`dv/mutants/open.tsv`, reported as a known
+  survivor), and the waivers of M4 and M27 rest on unproved reasoning.
+- The capture SRAM is not built. CAP_ARM has no effect and every access to the capture window returns
+  PSLVERR.
 - Synthesis has not been run on the full design. The figures above leave out the noise predictor (about
   307,000 cells in a separate estimate) and pass 2, the detector pass alone is about 626,000 cells, and no
   placement, hold or fast-corner timing has been run. The committed `make synth` target was not run end to
@@ -185,3 +205,8 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
   test-top`, `reads_limit_neg` took 53 s and `reads_limit` 55 s on a quiet machine, `reads_limit_std` 124 s
   on a loaded one, and `reads_min_gap`, `lock_pos` and `lock_neg` 5 s, 3 s and 4 s. `make lock` took 35 s
   and `make latency-hist` 108 s.
+- `test-model`: the model's own least-squares fallback bank, with target (16, 2), misses track-2 lock at
+  -5x10^-4 because the default tracking gains assume a target energy of about 1,700.
+- Not done yet: a read past the read-length limit, a per-beat latency histogram, track-2 lock time and
+  RMS phase error measured on the RTL, the per-port reset rules beyond `reset_traffic`, coverage, a proof
+  that LMS updates only a bank in use (a bound assertion checks it in the top-level tests), and layout.
