@@ -165,8 +165,8 @@ write one to set.
      - CTRL
      - RW, W1S
      - 0
-     - [0] LMS_EN, [1] LMS_KD (1 known-data, 0 decision-directed), [2] SWAP (W1S, reads 1 while a swap is
-       pending), [3] CAP_ARM (W1S, reads as CAP_BUSY)
+     - [0] LMS_EN, [1] LMS_KD (1 known-data, 0 decision-directed), [2] SWAP (W1S, reads 0), [3] CAP_ARM
+       (W1S, reads 0)
    * - 0x0008
      - STATUS
      - RO
@@ -257,7 +257,7 @@ write one to set.
      - coefficient bank 1
    * - 0x8000 to 0xFFFF
      - CAPTURE
-     - RO
+     - RO, a write gets PSLVERR
      - not reset
      - capture SRAM, step ``i`` at 0x8000 + 8i (bits 31:0) and 0x8004 + 8i (bits 38:32), rules below
 
@@ -306,7 +306,8 @@ the same cycle, and every step type is recorded, slip, closing and padding steps
      - rule
    * - CTRL write with CAP_ARM set, completing in cycle ``q``, capture idle or done
      - the capture is armed from cycle ``q + 1``, CAP_DONE clears, and the old records can no longer be
-       read
+       read. Steps reach the capture state one cycle after their issue, so a step issued in cycle ``q``
+       is already seen by the armed capture.
    * - while armed, a step issued in cycle ``q`` or later with its track-1 data-bit-0 flag set (step
        record bit 10)
      - the step is capture step 0 and the capture is filling
@@ -319,8 +320,10 @@ the same cycle, and every step type is recorded, slip, closing and padding steps
 
 Arming in the middle of a data field therefore starts the capture at data bit 0 of the next sector. A
 capture holds the steps of one read only, because stamps and loop state do not carry over from one read to
-the next. A read that ends fewer than 4,096 steps after the capture's step 0 leaves the capture armed for
-the next read, and the records of the short read are overwritten. Only reset ends an armed or filling
+the next. Issued steps are counted with the closing and padding steps of the read, so a read whose issued
+steps end fewer than 4,096 steps after the capture's step 0 leaves the capture armed for the next read, and
+the records of the short read are overwritten. A done capture can end in the closing step and up to 95
+padding steps, which firmware tells apart by their type. Only reset ends an armed or filling
 capture early.
 
 Step ``i`` is stored in macro ``i mod 2`` at word ``i / 2`` (rounded down), so the two steps of one cycle,
@@ -330,7 +333,7 @@ which are consecutive, always go to different macros.
    :header-rows: 1
 
    * - state
-     - CTRL.CAP_ARM, STATUS.CAP_BUSY
+     - STATUS.CAP_BUSY
      - STATUS.CAP_DONE
      - capture window read
    * - idle (after reset)

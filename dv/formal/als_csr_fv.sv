@@ -48,7 +48,7 @@ module als_csr_fv (
   reg [3:0] strb_q;
   always @* begin
     if (rst_n && setup_q) begin
-      assume (psel && paddr == addr_q && pwrite == write_q && pwdata == wdata_q && pstrb == strb_q);
+      assume (psel && penable && paddr == addr_q && pwrite == write_q && pwdata == wdata_q && pstrb == strb_q);
     end
     if (rst_n && psel && penable) begin
       assume (setup_q);

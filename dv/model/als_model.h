@@ -39,6 +39,7 @@ unsigned als_mdl_apb_mask(void *m, int addr);
 int als_mdl_apb_write_err(void *m, int addr);
 /* writes with their strobes; any strobe low refuses the write, and the error is returned */
 int als_mdl_apb_write_strb(void *m, int addr, unsigned data, int strobe);
+void als_mdl_apb_write_begin(void *m, int addr);
 int als_mdl_apb_write_strb_err(void *m, int addr, int strobe);
 int als_mdl_cycle_count(void *m);
 int als_mdl_spread_max(void *m);

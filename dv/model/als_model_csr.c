@@ -48,6 +48,7 @@ void als_csr_reset(als_csr_t *r)
     r->bank_state[0] = ALS_BK_ACTIVE;
     r->bank_state[1] = ALS_BK_FREE;
     r->free_write_cycle = NEVER;
+    r->free_write_first = NEVER;
     r->read_last = NEVER;
     r->lms_last[0] = NEVER;
     r->lms_last[1] = NEVER;
@@ -282,7 +283,7 @@ void als_csr_swap_check(als_model_t *m, int64_t p)
     }
     if (!gate_low && !idle)
         return;
-    if (r->free_write_cycle == p)
+    if (r->free_write_cycle == p || r->free_write_first == p)
         return;
 
     /* the drain end is known only within its bounds, so a swap held inside them is not predicted */
@@ -419,12 +420,7 @@ void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t
                 r->cap_valid = 0;
             }
         }
-        *value = r->ctrl | (r->swap_pending ? 4u : 0u) |
-                 (r->cap_state == CAP_ARMED || r->cap_state == CAP_RUN ? 8u : 0u);
-        if ((r->cap_state == CAP_DONE && !cap_settled(r, p)) || r->cap_uncertain)
-            *mask = ~8u;
-        if (r->swap_unsure)
-            *mask &= ~4u;
+        *value = r->ctrl;
         break;
     case 0x08: {
         int64_t q = p - 16;
@@ -535,6 +531,17 @@ static int write_strobe_refused(als_model_t *m, int addr, int strobe)
     if (word >= 0x1000 && word < 0x3000 && (word >> 12) - 1 != m->csr.active)
         m->csr.free_write_cycle = m->cycle;
     return 1;
+}
+
+/* the first access cycle of a write to the other bank holds a pending swap as well, because the write's
+   error is decided in that cycle */
+void als_mdl_apb_write_begin(void *h, int addr)
+{
+    als_model_t *m = (als_model_t *)h;
+    int word = addr & 0xFFFC;
+
+    if (word >= 0x1000 && word < 0x3000 && (word >> 12) - 1 != m->csr.active)
+        m->csr.free_write_first = m->cycle;
 }
 
 int als_mdl_apb_write_strb(void *h, int addr, unsigned data, int strobe)

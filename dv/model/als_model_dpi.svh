@@ -32,6 +32,7 @@ import "DPI-C" function int unsigned als_mdl_apb_mask(input chandle m, input int
 import "DPI-C" function int als_mdl_apb_write_err(input chandle m, input int addr);
 import "DPI-C" function int als_mdl_apb_write_strb(input chandle m, input int addr, input int unsigned data,
                                                    input int strobe);
+import "DPI-C" function void als_mdl_apb_write_begin(input chandle m, input int addr);
 import "DPI-C" function int als_mdl_apb_write_strb_err(input chandle m, input int addr, input int strobe);
 import "DPI-C" function int als_mdl_cycle_count(input chandle m);
 import "DPI-C" function int als_mdl_spread_max(input chandle m);

@@ -265,6 +265,7 @@ typedef struct {
     int64_t read_last;
     int swap_unsure;
     int64_t free_write_cycle;
+    int64_t free_write_first;
     int64_t lms_last[2];
     als_sticky_t sticky[STK_NUM];
     als_counter_t counter[CNT_NUM];

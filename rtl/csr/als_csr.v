@@ -245,7 +245,7 @@ module als_csr (
     reg_rdata_s0 = 32'd0;
     case (addr_s0)
       A_ID: reg_rdata_s0 = ID_VALUE;
-      A_CTRL: reg_rdata_s0 = {28'd0, cap_busy, swap_pend_q, lms_kd_q, lms_en_q};
+      A_CTRL: reg_rdata_s0 = {30'd0, lms_kd_q, lms_en_q};
       A_STATUS:
       reg_rdata_s0 = {
         16'd0,
@@ -426,7 +426,7 @@ module als_csr (
 
   // bank swap
   wire swap_wr = wr_done_s0 && (addr_s0 == A_CTRL) && pwdata_i[2];
-  wire other_wr = done_s0 && pwrite_i && in_bank_s0 && (addr_bank_s0 != bank_act_q);
+  wire other_wr = access_s0 && pwrite_i && in_bank_s0 && (addr_bank_s0 != bank_act_q);
   wire gap_both = (frm_fs1_i == ALS_FS_IDLE || frm_fs1_i == ALS_FS_PRE) &&
                   (frm_fs2_i == ALS_FS_IDLE || frm_fs2_i == ALS_FS_PRE);
   wire swap_now = swap_pend_q && !drain_q && !other_wr && (!read_gate_i || gap_both);

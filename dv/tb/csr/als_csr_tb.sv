@@ -355,7 +355,7 @@ module als_csr_tb;
     end else if (op.write) begin
       want_err = op.strobe != 4'hF;
     end else if (op.addr == A_CTRL) begin
-      want = {28'd0, vis_busy[ring_first], 1'b0, lms_bits};
+      want = {30'd0, lms_bits};
     end else if (op.addr == A_STATUS) begin
       want = STATUS_IDLE | (vis_busy[ring_first] ? STATUS_BUSY : 0) |
           (vis_done[ring_first] ? STATUS_DONE : 0);

@@ -509,6 +509,7 @@ module als_top_tb;
           apb_sampled = als_mdl_apb_read(model, apb_current.addr, apb_sampled_error);
           apb_sampled_mask = als_mdl_apb_mask(model, apb_current.addr);
         end
+        if (apb_waits == 0 && apb_current.write) als_mdl_apb_write_begin(model, apb_current.addr);
         apb_waits++;
       end
     end
