@@ -425,7 +425,13 @@ step carries bin 0 and a zero sample for the track it does not advance.
 
 Known data enters per track as two bits per beat, earlier bit in bit 0, with a first-of-sector flag on the
 beat holding data bit 0. A 64-bit FIFO per track is filled ahead. At a sector's data bit 0 the FIFO head
-must be a first beat, and known bits are then consumed one per data bit. A sync miss, a truncated sector, a
+must be a first beat, and known bits are then consumed one per data bit, in the order in which the bits
+are decided. The known bit of a data bit is taken when the framing sees its decision. Let ``c`` be the
+intake cycle of the equalized sample that decides the bit (``y1[n]`` for track-1 bit ``n - 5``, and the
+track-2 sample for its bit). Only beats accepted at the known-data port in cycle ``c + 12`` or earlier
+can supply that bit. A beat accepted later counts as absent for it, so the bit is an underrun if the FIFO
+holds nothing else. The known bit and its valid flag then travel unchanged with the step that adds the
+bit. A sync miss, a truncated sector, a
 head that is not a first beat, or an empty FIFO when a bit is needed (underrun) ends the sector's known
 bits: the rest of the sector is marked invalid, and beats are discarded up to the next first beat. Where the
 sector's own first beat was never consumed (a sync miss, or an empty or non-first head at data bit 0), it
@@ -644,9 +650,9 @@ The rest of the latency is held in als_out. At +5x10^-4 the step stream runs at 
 against the two a pass takes, so the step FIFO fills by about one step per 1,000 cycles. The 320 surplus
 steps of the read-length limit take 160 cycles. The pipeline leaves 173 cycles at the default latency, so
 the limit is met with 13 cycles to spare. Between reads the backlog, the closing and tail steps and up to
-95 padding steps of the last window must drain before the next read's first step is issued, so after a read
-at the limit the read gate must stay low for at least 210 cycles. A shorter gap leaves the next read
-starting behind, and the delays add up from read to read.
+95 padding steps of the last window must drain before the next read's first step is issued. At the limit
+that is 417 steps, or 209 cycles at two steps per cycle, which sets the minimum read-gate gap of the
+interface manual.
 
 Errors, limits and reset
 ------------------------

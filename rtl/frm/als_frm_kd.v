@@ -38,10 +38,23 @@ module als_frm_kd #(
   reg discard_q;
   reg skip_q;
 
+  // Accepted beats join the fifo LAG cycles later. A bit decided from the samples of intake cycle c is
+  // then served from the beats accepted up to cycle c + ALS_FRONT_LAT, as the known-data rule requires.
+  localparam integer LAG = 2;
+
+  reg [LAG-1:0] pipe_vld_q;
+  reg [2*LAG-1:0] pipe_data_q;
+  reg [LAG-1:0] pipe_first_q;
+  wire [BIT_AW:0] pipe_bits = {{(BIT_AW - 1) {1'b0}}, pipe_vld_q[0], 1'b0} +
+      {{(BIT_AW - 1) {1'b0}}, pipe_vld_q[1], 1'b0};
+
   // fill level in bits, kept as its own counter
   reg [BIT_AW:0] level_q;
-  assign kd_ready_o = alive_q && level_q <= LEVEL_MAX;
-  wire push = kd_valid_i && kd_ready_o;
+  assign kd_ready_o = alive_q && level_q + pipe_bits <= LEVEL_MAX;
+  wire accept = kd_valid_i && kd_ready_o;
+  wire push = pipe_vld_q[LAG-1];
+  wire [1:0] push_data = pipe_data_q[2*LAG-1-:2];
+  wire push_first = pipe_first_q[LAG-1];
 
   // head bits, pointer and level for every amount taken, all from registers
   reg [BIT_AW:0] rd_next[0:3];
@@ -135,6 +148,9 @@ module als_frm_kd #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alive_q <= 1'b0;
+      pipe_vld_q <= {LAG{1'b0}};
+      pipe_data_q <= {2 * LAG{1'b0}};
+      pipe_first_q <= {LAG{1'b0}};
       bits_q <= {ALS_KD_FIFO_BITS{1'b0}};
       heads_q <= {BEATS{1'b0}};
       wr_beat_q <= {(BEAT_AW + 1) {1'b0}};
@@ -148,9 +164,12 @@ module als_frm_kd #(
       under_o <= 1'b0;
     end else begin
       alive_q <= 1'b1;
+      pipe_vld_q <= {pipe_vld_q[LAG-2:0], accept};
+      pipe_data_q <= {pipe_data_q[2*LAG-3:0], kd_data_i};
+      pipe_first_q <= {pipe_first_q[LAG-2:0], kd_first_i};
       if (push) begin
-        bits_q[{wr_beat_q[BEAT_AW-1:0], 1'b0}+:2] <= kd_data_i;
-        heads_q[wr_beat_q[BEAT_AW-1:0]] <= kd_first_i;
+        bits_q[{wr_beat_q[BEAT_AW-1:0], 1'b0}+:2] <= push_data;
+        heads_q[wr_beat_q[BEAT_AW-1:0]] <= push_first;
         wr_beat_q <= wr_beat_q + 1'b1;
       end
       rd_bit_q <= rd_next[taken];

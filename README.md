@@ -102,10 +102,6 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
   in the model as in the RTL. The fitted default target has equal taps (g0 = g1, f0 = f1), so a 1010
   pattern has zero expected samples and cannot be told from its shifted copy. The default target needs a
   refit without that null.
-- `backpressure` and `reads` fail on the pass-1 step check that was added with the second pass. The RTL
-  marks track-2 known bits valid on a few steps where the model's known-data FIFO has already run dry. The
-  specification does not give the cycle at which a known bit is taken, so it does not decide between
-  them yet. Beats, LLRs and delivered bits match.
 - `sat_deep`: with the reader gain at 64 the ADC clips hard, the track-2 loop slips faster than the
   64-bit spacing that its checker asserts, and track-2 bits come out wrong. `acq_max_gain` (timing-loop
   testbench): with ACQ_KP and ACQ_KI at 15 the loop slips within a few bits. The specification sets no
