@@ -24,7 +24,7 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        until the step FIFO overflowed.
      - serious
      - Every step of a read is detected. The step FIFO absorbs 320 surplus steps and als_out holds each beat
-       to a fixed latency. The read-length limit, the 200-cycle read-gate gap and the late and overrun rules
+       to a fixed latency. The read-length limit, the minimum read-gate gap and the late and overrun rules
        are specified.
      - ``reads_limit`` top-level test (16 full sectors in one read at +5x10^-4, then two one-sector
        reads after gaps of 200 cycles, 336 track-2 slips in all, no beat late beyond the bound and no
@@ -63,7 +63,9 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - Every issued step, padding and look-ahead included, leaves each pass exactly once. Reads end with
        padding steps.
-     - ``reads`` top-level test (several reads in a row); in-order exit assertion in the detector checker
+     - ``reads`` top-level test (several reads in a row); in-order exit assertion in the detector checker;
+       ``a_step_fifo_empty_at_read`` and ``a_al1_empty_at_read`` (no step or alignment entry of an earlier
+       read is left when a read starts) in every top-level test
    * - R7
      - The forward unit of window w+2 overwrote the forward-metric store and reorder buffer of window w
        before they were read.
@@ -176,9 +178,11 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        about 7 cycles behind the previous one, its last beats turn late from the third read on, and the
        fifteenth overruns the step FIFO.
      - serious
-     - After a read at the limit the read gate must stay low for at least 210 cycles.
-     - ``reads_limit`` top-level test covers one read at the limit followed by short reads; back-to-back
-       reads at the limit are not tested yet
+     - After a read the read gate must stay low for at least 50 cycles plus one cycle per two track-2
+       slips of the read, 210 cycles at the limit (417 steps at two per cycle), as the interface manual
+       gives.
+     - ``reads_limit`` top-level test covers one read at the limit followed by short reads, with gaps of
+       200 cycles; back-to-back reads at the limit are not tested yet
    * - V3
      - A step FIFO overrun in a cycle that forms three steps drops the third. The read then ends at that
        cycle, so the closing step carries the sample of the dropped step's bit. The truncated sector's last

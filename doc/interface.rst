@@ -128,6 +128,17 @@ gap between sectors. The preamble is the 2T pattern 1100 repeated, 512 bits long
 numbered per track from the first bit after the sync mark. Only data bits are delivered, in order, two per
 beat from data bit 0. A read is expected to start in a preamble.
 
+Read gate
+---------
+
+A read lasts while ``read_gate_i`` is high. Each track-2 slip of a read adds one step to the two per
+cycle that the detector takes, and the read-length limit of the architecture manual allows 320 of them.
+After a read the read gate must stay low for at least 50 cycles plus one cycle for every two track-2
+slips of that read, which is 210 cycles after a read at the limit. The steps that the read left waiting,
+its tail and closing steps and up to 95 padding steps are issued at two per cycle before the next read's
+first step, and they take that long. After a shorter gap the next read starts behind, its beats can turn
+late, and the delay grows from read to read.
+
 Fixed latency
 -------------
 

@@ -271,6 +271,58 @@ module als_frm_sva (
     end
   end
 
+  // sectors in the records written to the step fifo, lanes in time order
+  logic [1:0] sector_open;
+  logic [1:0] open_next;
+  logic sector_reopened;
+  logic data_outside;
+  logic open_at_end;
+  always_comb begin
+    logic [SR_W-1:0] rec;
+    open_next = sector_open;
+    sector_reopened = 1'b0;
+    data_outside = 1'b0;
+    open_at_end = 1'b0;
+    for (int n = 0; n < 3; n++) begin
+      rec = rec_s5[n*SR_W+:SR_W];
+      if (rec_vld_s5[n]) begin
+        for (int track = 0; track < 2; track++) begin
+          if (rec[9+3*track]) begin
+            if (rec[10+3*track]) begin
+              sector_reopened |= open_next[track];
+              open_next[track] = 1'b1;
+            end else begin
+              data_outside |= !open_next[track];
+            end
+            if (rec[11+3*track]) open_next[track] = 1'b0;
+          end
+        end
+        if (rec[8]) open_at_end |= open_next != 2'b00;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sector_open <= 2'b00;
+    else sector_open <= open_next;
+  end
+
+  a_sector_first_after_last :
+  assert property (!sector_reopened);
+
+  a_sector_data_in_sector :
+  assert property (!data_outside);
+
+  // a read ended by its gate or by an overrun leaves no sector without its last bit
+  a_sector_closed_at_end :
+  assert property (!open_at_end)
+  else $error("read closes with sectors open on tracks %b", open_next);
+
+  // the records of earlier reads have left the step fifo when a read's first record is written
+  a_step_fifo_empty_at_read :
+  assert property (rec_vld_s5[0] && rec_s5[7] |-> step_fill == 0)
+  else $error("first record of a read written with %0d records of an earlier read waiting", step_fill);
+
   // issue lanes
   a_step_lane_order :
   assert property (frm_step_vld_o[1] |-> frm_step_vld_o[0]);
@@ -489,4 +541,72 @@ bind als_frm als_frm_sva u_als_frm_sva (
     .al1_queue_wr  (u_align1.queue_wr_q),
     .al1_queue_rd  (u_align1.queue_rd_q),
     .al1_fly_num   (u_align1.fly_num_q)
+);
+
+module als_frm_align_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] step_vld,
+    input logic [93:0] step,
+    input logic [ 1:0] det_vld,
+    input logic [61:0] det_rec
+);
+
+  localparam int SR_W = 47;
+  localparam int REC_W = 31;
+  localparam int SOR = 7;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // A read's first step must read the entry written with it. An entry of an earlier read still waiting
+  // in the alignment fifo then, such as one of a look-ahead step that never left pass 1, shows up here.
+  longint pushed;
+  longint popped;
+  longint first_entry[$];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed <= 0;
+      popped <= 0;
+      first_entry.delete();
+    end else begin
+      longint entry;
+      entry = popped;
+      for (int n = 0; n < 2; n++) begin
+        if (det_vld[n]) begin
+          if (det_rec[n*REC_W+SOR]) begin
+            a_al1_empty_at_read :
+            assert (first_entry.size() != 0 && first_entry[0] == entry)
+            else
+              $error(
+                  "first step of a read leaves pass 1 at alignment entry %0d, its own entry is %0d",
+                  entry,
+                  first_entry.size() != 0 ? first_entry[0] : -1
+              );
+            if (first_entry.size() != 0) void'(first_entry.pop_front());
+          end
+          entry++;
+        end
+      end
+      popped <= entry;
+      entry = pushed;
+      for (int n = 0; n < 2; n++) begin
+        if (step_vld[n]) begin
+          if (step[n*SR_W+SOR]) first_entry.push_back(entry);
+          entry++;
+        end
+      end
+      pushed <= entry;
+    end
+  end
+
+endmodule
+
+bind als_top als_frm_align_sva u_als_frm_align_sva (
+    .clk     (clk),
+    .rst_n   (rst_sync_n),
+    .step_vld(u_frm.frm_step_vld_o),
+    .step    (u_frm.frm_step_o),
+    .det_vld (det_vld),
+    .det_rec (det_rec)
 );
