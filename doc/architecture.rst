@@ -157,9 +157,8 @@ The closing step is a track-1 slip step with ``y1[N - 1] = v1[N - 6]``. It adds 
 delivered (its flags are zero), so the last bit ``a[N - 6]`` is decided on its own sample. The framing of
 both tracks sees exactly the decisions from ``y1[0..N-1]`` and ``y2[0..T-1]``, so every decided bit lies
 in exactly one step. Track-1 bits ``N - 5`` to ``N - 1``, whose samples would follow the read, are never
-decided. A read
-that the step FIFO overruns ends, for its steps, at the overrunning cycle: ``N`` and ``T`` then count
-only the bits and samples of intake cycles up to that cycle.
+decided. A read that the step FIFO overruns ends, for its steps, with the overrunning cycle: ``N`` and
+``T`` then count only the bits and samples of intake cycles up to and including that cycle.
 
 Branch metric
 ~~~~~~~~~~~~~
@@ -413,6 +412,15 @@ forms the steps of track-1 bits ``n - 5`` and ``n - 4``, whose decisions come fr
 ``y1[n]`` and ``y1[n + 1]``. For each of the two bits the track-2 slip step comes first where there is one,
 then the normal or track-1 slip step. A cycle forms at most three steps and at most two are issued to the
 pass per cycle. The step FIFO holds 512 records, which covers the read-length limit of 320 surplus steps.
+
+The FIFO counts the steps it holds as every step formed, closing and tail steps included, less every real
+step issued to the pass. Intake cycle ``c`` of a read overruns when that count, after the steps of intake
+cycles up to ``c - 1`` and the issues in cycles up to ``c + 14``, plus the steps that ``c`` forms exceeds
+506. The threshold leaves room for the three steps of the overrunning cycle, its tail and closing steps
+and one spare record, so the overrunning cycle is kept whole. Its sectors end there as truncated, with the
+last flag on the last bit that the cycle decides, and the closing step follows. The steps of every later
+intake cycle of the read are dropped and its framing stays idle until the read gate falls. The cycle sets
+the sticky overrun bit.
 Each step is held at least for the sync search latency, so its framing flags and known bits are final when
 it is issued.
 
@@ -671,8 +679,8 @@ Errors, limits and reset
    * - read gate falls inside a sector
      - received bits are delivered, tlast on the last received bit, sticky truncation bit
    * - read beyond the read-length limit
-     - beats leave late with the sticky late bit; when the step FIFO fills, open sectors end as
-       truncated and steps are dropped until the read gate falls, with the sticky overrun bit
+     - beats leave late with the sticky late bit; at a step FIFO overrun, open sectors end as
+       truncated and later steps are dropped until the read gate falls, with the sticky overrun bit
    * - sink holds tready low past the output buffer
      - the overflow rule of als_out
    * - known-data FIFO empty when a bit is needed

@@ -189,8 +189,14 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        received bit, which was in the dropped step, never gets tlast, and the bit before it is decided on
        the wrong sample.
      - serious
-     - open: the read must end before the overrunning cycle, with every step of that cycle dropped
-     - no test; a read past the limit is not written yet
+     - No RTL change was needed, because the case does not arise. The overrun threshold of 506 records
+       admits the overrunning cycle whole with its tail and closing steps (at most 511 records), so the
+       read ends after that cycle's three steps, with the last flags on its last decided bits. The rule is
+       now written out in the framing section. With the threshold lowered to 58 in a copy of the RTL,
+       ``reads_limit`` overran in a three-step cycle, kept all three steps and closed both sectors with
+       tlast.
+     - ``read_past_limit``; ``a_sector_closed_at_end`` (no sector open when a read closes) in every
+       top-level test
    * - V4
      - The first step of a read carries the placeholder ``y1[-1] = 0``, which the noise predictor turned into
        ``-n1``, so pass 2 saw a made-up sample where pass 1 used zero.

@@ -108,10 +108,10 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
   upper limit on the gains.
 - Cross taps into y2 of half the own main tap make the track-2 loop lose lock at -5x10^-4, so the
   strong-crosstalk tests use half the main tap into y1 and 12/29 into y2.
-- Design review V3: a step FIFO overrun in a cycle that forms three steps drops the third, so the
-  truncated sector's last received bit loses its tlast. No test reads past the limit yet, and the model
-  does not model the late and overrun bits. V2: back-to-back reads at the limit (which need a 210-cycle
-  gap) are not tested.
+- No test reads past the read-length limit yet, and the model does not model the late and overrun bits.
+  The overrun of design review V3 was checked only with a probe on a copy of the RTL with a lowered
+  threshold, which kept the overrunning cycle whole and closed both sectors with tlast. Back-to-back reads
+  at the limit with the minimum read-gate gap (210 cycles) are not tested.
 - Mutants M21 and M22 survive with neither a test nor a proof (`dv/mutants/open.tsv`, reported as known
   survivors), and the waivers of M4 and M27 rest on unproved reasoning. The table was drawn before
   als_nnp existed, so it holds no row of that unit.
