@@ -38,8 +38,9 @@ module als_frm_kd #(
   reg discard_q;
   reg skip_q;
 
-  // Accepted beats join the fifo LAG cycles later. A bit decided from the samples of intake cycle c is
-  // then served from the beats accepted up to cycle c + ALS_FRONT_LAT, as the known-data rule requires.
+  // Beats enter the fifo two cycles after they are accepted. The framing sees a bit three cycles after
+  // its sample reaches als_frm, so only beats accepted up to ALS_FRONT_LAT cycles after the sample's
+  // intake cycle can serve it.
   localparam integer LAG = 2;
 
   reg [LAG-1:0] pipe_vld_q;
