@@ -549,7 +549,8 @@ module als_frm_align_sva (
     input logic [ 1:0] step_vld,
     input logic [93:0] step,
     input logic [ 1:0] det_vld,
-    input logic [61:0] det_rec
+    input logic [61:0] det_rec,
+    input logic [ 1:0] al1_pop
 );
 
   localparam int SR_W = 47;
@@ -560,7 +561,8 @@ module als_frm_align_sva (
   endclocking
 
   // A read's first step must read the entry written with it. An entry of an earlier read still waiting
-  // in the alignment fifo then, such as one of a look-ahead step that never left pass 1, shows up here.
+  // in the alignment fifo then, such as one of a look-ahead step that never left pass 1 or one that was
+  // not read, shows up here.
   longint pushed;
   longint popped;
   longint first_entry[$];
@@ -573,20 +575,18 @@ module als_frm_align_sva (
       longint entry;
       entry = popped;
       for (int n = 0; n < 2; n++) begin
-        if (det_vld[n]) begin
-          if (det_rec[n*REC_W+SOR]) begin
-            a_al1_empty_at_read :
-            assert (first_entry.size() != 0 && first_entry[0] == entry)
-            else
-              $error(
-                  "first step of a read leaves pass 1 at alignment entry %0d, its own entry is %0d",
-                  entry,
-                  first_entry.size() != 0 ? first_entry[0] : -1
-              );
-            if (first_entry.size() != 0) void'(first_entry.pop_front());
-          end
-          entry++;
+        if (det_vld[n] && det_rec[n*REC_W+SOR]) begin
+          a_al1_empty_at_read :
+          assert (al1_pop[n] && first_entry.size() != 0 && first_entry[0] == entry)
+          else
+            $error(
+                "first step of a read leaves pass 1 at alignment entry %0d, its own entry is %0d",
+                entry,
+                first_entry.size() != 0 ? first_entry[0] : -1
+            );
+          if (first_entry.size() != 0) void'(first_entry.pop_front());
         end
+        if (al1_pop[n]) entry++;
       end
       popped <= entry;
       entry = pushed;
@@ -608,5 +608,6 @@ bind als_top als_frm_align_sva u_als_frm_align_sva (
     .step_vld(u_frm.frm_step_vld_o),
     .step    (u_frm.frm_step_o),
     .det_vld (det_vld),
-    .det_rec (det_rec)
+    .det_rec (det_rec),
+    .al1_pop (u_frm.frm_al1_vld_o)
 );
