@@ -560,7 +560,8 @@ when 256 beats wait at the start of its cycle, even if one leaves in that cycle.
 counted and sets the sticky overflow bit. A beat with tlast that finds the buffer full is kept in a
 one-deep register instead and is not counted. While it is held, every later beat of the stream is dropped,
 and later sector ends are counted. The held beat is written into the buffer as soon as a slot is free,
-before any later beat, and a beat arriving in that cycle is dropped. Beats are accepted again from the
+before any later beat, and a beat arriving in that cycle is dropped. It is late only by the rule above,
+never for the time it waited. Beats are accepted again from the
 next sector's first beat. The sink therefore sees the stalled sector end with its tlast beat and never sees
 two sectors merged.
 

@@ -39,6 +39,7 @@ module als_out_stream (
   reg [BEAT_W-1:0] hold_beat_q;
   reg [DW-1:0] hold_due_q;
   reg hold_late_q;
+  reg hold_passed_q;
   reg skip_q;
   reg scan_vld_q;
   reg head_vld_q;
@@ -61,18 +62,19 @@ module als_out_stream (
   wire drop = beat_vld_i && !accept && !to_hold;
   wire enddrop = beat_vld_i && hold_vld_q && beat_i[BEAT_LAST];
 
-  // A held beat can wait through a sink stall of any length, so its lateness is
-  // kept sticky and a late beat is stored with the current count as its due time.
+  // A held beat can wait through a sink stall of any length, so a passed due time
+  // is kept sticky and such a beat is stored with the current count as its due
+  // time. Only a beat that came from pass 2 too late for its due time is late.
   wire [DW-1:0] hold_slack = hold_due_q - (now_i + WRITE_LEAD);
-  wire hold_late = hold_late_q || hold_slack[DW-1];
+  wire hold_passed = hold_passed_q || hold_slack[DW-1];
   wire [DW-1:0] beat_slack = beat_due_i - (now_i + WRITE_LEAD);
 
   wire wr_en = hold_wr || accept;
   wire [BEAT_W-1:0] wr_beat = hold_vld_q ? hold_beat_q : beat_i;
   wire [DW-1:0] wr_due = hold_vld_q ? hold_due_q : beat_due_i;
-  wire wr_late = hold_vld_q ? hold_late : beat_slack[DW-1];
-  wire [DW-1:0] wr_due_stored = wr_late ? now_i : wr_due;
-  wire late = wr_en && wr_late;
+  wire wr_passed = hold_vld_q ? hold_passed : beat_slack[DW-1];
+  wire [DW-1:0] wr_due_stored = wr_passed ? now_i : wr_due;
+  wire late = wr_en && (hold_vld_q ? hold_late_q : beat_slack[DW-1]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,13 +82,15 @@ module als_out_stream (
       hold_beat_q <= {BEAT_W{1'b0}};
       hold_due_q <= {DW{1'b0}};
       hold_late_q <= 1'b0;
+      hold_passed_q <= 1'b0;
       skip_q <= 1'b0;
     end else begin
-      hold_vld_q  <= to_hold || (hold_vld_q && full);
-      hold_late_q <= hold_vld_q && full && hold_late;
+      hold_vld_q <= to_hold || (hold_vld_q && full);
+      hold_passed_q <= hold_vld_q && full && hold_passed;
       if (to_hold) begin
         hold_beat_q <= beat_i;
         hold_due_q  <= beat_due_i;
+        hold_late_q <= beat_slack[DW-1];
       end
       if (hold_wr) begin
         skip_q <= 1'b1;
