@@ -412,6 +412,8 @@ forms the steps of track-1 bits ``n - 5`` and ``n - 4``, whose decisions come fr
 ``y1[n]`` and ``y1[n + 1]``. For each of the two bits the track-2 slip step comes first where there is one,
 then the normal or track-1 slip step. A cycle forms at most three steps and at most two are issued to the
 pass per cycle. The step FIFO holds 512 records, which covers the read-length limit of 320 surplus steps.
+Each step is held at least for the sync search latency, so its framing flags and known bits are final when
+it is issued.
 
 The FIFO counts the steps it holds as every step formed, closing and tail steps included, less every real
 step issued to the pass. Intake cycle ``c`` of a read overruns when that count, after the steps of intake
@@ -421,8 +423,6 @@ and one spare record, so the overrunning cycle is kept whole. Its sectors end th
 last flag on the last bit that the cycle decides, and the closing step follows. The steps of every later
 intake cycle of the read are dropped and its framing stays idle until the read gate falls. The cycle sets
 the sticky overrun bit.
-Each step is held at least for the sync search latency, so its framing flags and known bits are final when
-it is issued.
 
 The time stamp of the step of bit ``k`` is the intake cycle of ``y1[k + 5]``, which is ``c0 + (k + 5) div
 2``, modulo 4096. A track-2 slip step carries the stamp of the normal step after it. The tail slip2 step
@@ -439,12 +439,13 @@ intake cycle of the equalized sample that decides the bit (``y1[n]`` for track-1
 track-2 sample for its bit). Only beats accepted at the known-data port in cycle ``c + 12`` or earlier
 can supply that bit. A beat accepted later counts as absent for it, so the bit is an underrun if the FIFO
 holds nothing else. The known bit and its valid flag then travel unchanged with the step that adds the
-bit. A sync miss, a truncated sector, a
-head that is not a first beat, or an empty FIFO when a bit is needed (underrun) ends the sector's known
-bits: the rest of the sector is marked invalid, and beats are discarded up to the next first beat. Where the
-sector's own first beat was never consumed (a sync miss, or an empty or non-first head at data bit 0), it
-is discarded as well. An underrun while
-known-data LMS is enabled sets the sticky underrun bit.
+bit.
+
+A sync miss, a truncated sector, a head that is not a first beat, or an empty FIFO when a bit is needed
+(underrun) ends the sector's known bits: the rest of the sector is marked invalid, and beats are discarded
+up to the next first beat. Where the sector's own first beat was never consumed (a sync miss, or an empty
+or non-first head at data bit 0), it is discarded as well. An underrun while known-data LMS is enabled
+sets the sticky underrun bit.
 
 The alignment FIFO (512 x 16 bits) holds the two samples of every issued step until pass 1 has
 delivered that step's LLRs, in order. From there the samples travel with the noise predictor's pipeline.
@@ -561,9 +562,8 @@ counted and sets the sticky overflow bit. A beat with tlast that finds the buffe
 one-deep register instead and is not counted. While it is held, every later beat of the stream is dropped,
 and later sector ends are counted. The held beat is written into the buffer as soon as a slot is free,
 before any later beat, and a beat arriving in that cycle is dropped. It is late only by the rule above,
-never for the time it waited. Beats are accepted again from the
-next sector's first beat. The sink therefore sees the stalled sector end with its tlast beat and never sees
-two sectors merged.
+never for the time it waited. Beats are accepted again from the next sector's first beat. The sink
+therefore sees the stalled sector end with its tlast beat and never sees two sectors merged.
 
 Registers and banks (als_csr)
 -----------------------------

@@ -181,8 +181,9 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - After a read the read gate must stay low for at least 50 cycles plus one cycle per two track-2
        slips of the read, 210 cycles at the limit (417 steps at two per cycle), as the interface manual
        gives.
-     - ``reads_limit`` top-level test covers one read at the limit followed by short reads, with gaps of
-       200 cycles; back-to-back reads at the limit are not tested yet
+     - ``reads_limit`` top-level test covers one read at the limit (about 300 track-2 slips, so the rule
+       asks for 200 cycles) followed by short reads after gaps of 200 cycles; back-to-back reads at the
+       limit are not tested yet
    * - V3
      - A step FIFO overrun in a cycle that forms three steps drops the third. The read then ends at that
        cycle, so the closing step carries the sample of the dropped step's bit. The truncated sector's last
