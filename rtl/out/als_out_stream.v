@@ -85,13 +85,13 @@ module als_out_stream (
       hold_passed_q <= 1'b0;
       skip_q <= 1'b0;
     end else begin
-      hold_vld_q <= to_hold || (hold_vld_q && full);
-      hold_passed_q <= hold_vld_q && full && hold_passed;
+      hold_vld_q  <= to_hold || (hold_vld_q && full);
+      hold_late_q <= to_hold ? beat_slack[DW-1] : hold_late_q;
       if (to_hold) begin
         hold_beat_q <= beat_i;
         hold_due_q  <= beat_due_i;
-        hold_late_q <= beat_slack[DW-1];
       end
+      hold_passed_q <= hold_vld_q && full && hold_passed;
       if (hold_wr) begin
         skip_q <= 1'b1;
       end else if (beat_vld_i && !hold_vld_q && beat_first_i) begin
