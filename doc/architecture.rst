@@ -157,9 +157,8 @@ The closing step is a track-1 slip step with ``y1[N - 1] = v1[N - 6]``. It adds 
 delivered (its flags are zero), so the last bit ``a[N - 6]`` is decided on its own sample. The framing of
 both tracks sees exactly the decisions from ``y1[0..N-1]`` and ``y2[0..T-1]``, so every decided bit lies
 in exactly one step. Track-1 bits ``N - 5`` to ``N - 1``, whose samples would follow the read, are never
-decided. A read
-that the step FIFO overruns ends, for its steps, at the overrunning cycle: ``N`` and ``T`` then count
-only the bits and samples of intake cycles up to that cycle.
+decided. A read that the step FIFO overruns ends, for its steps, with the overrunning cycle: ``N`` and
+``T`` then count only the bits and samples of intake cycles up to and including that cycle.
 
 Branch metric
 ~~~~~~~~~~~~~
@@ -444,6 +443,15 @@ pass per cycle. The step FIFO holds 512 records, which covers the read-length li
 Each step is held at least for the sync search latency, so its framing flags and known bits are final when
 it is issued.
 
+The FIFO counts the steps it holds as every step formed, closing and tail steps included, less every real
+step issued to the pass. Intake cycle ``c`` of a read overruns when that count, after the steps of intake
+cycles up to ``c - 1`` and the issues in cycles up to ``c + 14``, plus the steps that ``c`` forms exceeds
+506. The threshold leaves room for the three steps of the overrunning cycle, its tail and closing steps
+and one spare record, so the overrunning cycle is kept whole. Its sectors end there as truncated, with the
+last flag on the last bit that the cycle decides, and the closing step follows. The steps of every later
+intake cycle of the read are dropped and its framing stays idle until the read gate falls. The cycle sets
+the sticky overrun bit.
+
 The time stamp of the step of bit ``k`` is the intake cycle of ``y1[k + 5]``, which is ``c0 + (k + 5) div
 2``, modulo 4096. A track-2 slip step carries the stamp of the normal step after it. The tail slip2 step
 and the closing step carry the stamp of the step before them, and the closing step is the last real step of
@@ -453,12 +461,19 @@ step carries bin 0 and a zero sample for the track it does not advance.
 
 Known data enters per track as two bits per beat, earlier bit in bit 0, with a first-of-sector flag on the
 beat holding data bit 0. A 64-bit FIFO per track is filled ahead. At a sector's data bit 0 the FIFO head
-must be a first beat, and known bits are then consumed one per data bit. A sync miss, a truncated sector, a
-head that is not a first beat, or an empty FIFO when a bit is needed (underrun) ends the sector's known
-bits: the rest of the sector is marked invalid, and beats are discarded up to the next first beat. Where the
-sector's own first beat was never consumed (a sync miss, or an empty or non-first head at data bit 0), it
-is discarded as well. An underrun while
-known-data LMS is enabled sets the sticky underrun bit.
+must be a first beat, and known bits are then consumed one per data bit, in the order in which the bits
+are decided. The known bit of a data bit is taken when the framing sees its decision. Let ``c`` be the
+intake cycle of the equalized sample that decides the bit (``y1[n]`` for track-1 bit ``n - 5``, and the
+track-2 sample for its bit). Only beats accepted at the known-data port in cycle ``c + 12`` or earlier
+can supply that bit. A beat accepted later counts as absent for it, so the bit is an underrun if the FIFO
+holds nothing else. The known bit and its valid flag then travel unchanged with the step that adds the
+bit.
+
+A sync miss, a truncated sector, a head that is not a first beat, or an empty FIFO when a bit is needed
+(underrun) ends the sector's known bits: the rest of the sector is marked invalid, and beats are discarded
+up to the next first beat. Where the sector's own first beat was never consumed (a sync miss, or an empty
+or non-first head at data bit 0), it is discarded as well. An underrun while known-data LMS is enabled
+sets the sticky underrun bit.
 
 The alignment FIFO (512 x 16 bits) holds the two samples of every issued step until pass 1 has
 delivered that step's LLRs, in order. From there the samples travel with the noise predictor's pipeline.
@@ -574,9 +589,9 @@ when 256 beats wait at the start of its cycle, even if one leaves in that cycle.
 counted and sets the sticky overflow bit. A beat with tlast that finds the buffer full is kept in a
 one-deep register instead and is not counted. While it is held, every later beat of the stream is dropped,
 and later sector ends are counted. The held beat is written into the buffer as soon as a slot is free,
-before any later beat, and a beat arriving in that cycle is dropped. Beats are accepted again from the
-next sector's first beat. The sink therefore sees the stalled sector end with its tlast beat and never sees
-two sectors merged.
+before any later beat, and a beat arriving in that cycle is dropped. It is late only by the rule above,
+never for the time it waited. Beats are accepted again from the next sector's first beat. The sink
+therefore sees the stalled sector end with its tlast beat and never sees two sectors merged.
 
 Registers and banks (als_csr)
 -----------------------------
@@ -681,9 +696,9 @@ The rest of the latency is held in als_out. At +5x10^-4 the step stream runs at 
 against the two a pass takes, so the step FIFO fills by about one step per 1,000 cycles. The 320 surplus
 steps of the read-length limit take 160 cycles. The pipeline leaves 173 cycles at the default latency, so
 the limit is met with 13 cycles to spare. Between reads the backlog, the closing and tail steps and up to
-95 padding steps of the last window must drain before the next read's first step is issued, so after a read
-at the limit the read gate must stay low for at least 210 cycles. A shorter gap leaves the next read
-starting behind, and the delays add up from read to read.
+95 padding steps of the last window must drain before the next read's first step is issued. At the limit
+that is 417 steps, or 209 cycles at two steps per cycle, which sets the minimum read-gate gap of the
+interface manual.
 
 Errors, limits and reset
 ------------------------
@@ -702,8 +717,8 @@ Errors, limits and reset
    * - read gate falls inside a sector
      - received bits are delivered, tlast on the last received bit, sticky truncation bit
    * - read beyond the read-length limit
-     - beats leave late with the sticky late bit; when the step FIFO fills, open sectors end as
-       truncated and steps are dropped until the read gate falls, with the sticky overrun bit
+     - beats leave late with the sticky late bit; at a step FIFO overrun, open sectors end as
+       truncated and later steps are dropped until the read gate falls, with the sticky overrun bit
    * - sink holds tready low past the output buffer
      - the overflow rule of als_out
    * - known-data FIFO empty when a bit is needed

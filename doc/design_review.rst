@@ -24,7 +24,7 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        until the step FIFO overflowed.
      - serious
      - Every step of a read is detected. The step FIFO absorbs 320 surplus steps and als_out holds each beat
-       to a fixed latency. The read-length limit, the 200-cycle read-gate gap and the late and overrun rules
+       to a fixed latency. The read-length limit, the minimum read-gate gap and the late and overrun rules
        are specified.
      - ``reads_limit``, ``reads_limit_neg`` and ``reads_limit_std`` top-level tests (16 full sectors in one
        read at +5x10^-4, -5x10^-4 and +2x10^-4, then two one-sector reads, every delivered bit against the
@@ -75,7 +75,10 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - Every issued step, padding and look-ahead included, leaves each pass exactly once. Reads end with
        padding steps.
      - ``reads`` top-level test (several reads in a row); ``reads_min_gap`` top-level test (six short reads
-       at +5x10^-4 at the minimum read-gate gap); in-order exit assertion in the detector checker
+       at +5x10^-4 at the minimum read-gate gap); in-order exit assertion in the detector checker;
+       ``a_step_fifo_empty_at_read`` (the step FIFO is empty when a read starts) and ``a_al1_empty_at_read``
+       (a read's first step, on leaving pass 1, reads its own alignment entry, so no entry of an earlier read
+       is left unread) in every top-level test
    * - R7
      - The forward unit of window w+2 overwrote the forward-metric store and reorder buffer of window w
        before they were read.
@@ -191,17 +194,27 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        about 7 cycles behind the previous one, its last beats turn late from the third read on, and the
        fifteenth overruns the step FIFO.
      - serious
-     - After a read at the limit the read gate must stay low for at least 210 cycles.
+     - After a read the read gate must stay low for at least 50 cycles plus one cycle per two track-2
+       slips of the read, 210 cycles at the limit (417 steps at two per cycle), as the interface manual
+       gives.
      - ``reads_limit_gap`` in ``make test-slip`` (two reads of 16 full sectors at +5x10^-4 and one of one
-       sector, each after the minimum gap); ``reads_min_gap`` top-level test (short reads at the minimum gap)
+       sector, each after the minimum gap); ``reads_min_gap`` top-level test (short reads at the minimum
+       gap). The long reads hold about 300 track-2 slips, below the limit of 320, so a read at exactly the
+       limit followed by the 210-cycle gap is not tested.
    * - V3
      - A step FIFO overrun in a cycle that forms three steps drops the third. The read then ends at that
        cycle, so the closing step carries the sample of the dropped step's bit. The truncated sector's last
        received bit, which was in the dropped step, never gets tlast, and the bit before it is decided on
        the wrong sample.
      - serious
-     - open: the read must end before the overrunning cycle, with every step of that cycle dropped
-     - no test; a read past the limit is not written yet
+     - No RTL change was needed, because the case does not arise. The overrun threshold of 506 records
+       admits the overrunning cycle whole with its tail and closing steps (at most 511 records), so the
+       read ends after that cycle's three steps, with the last flags on its last decided bits. The rule is
+       now written out in the framing section. With the threshold lowered to 58 in a copy of the RTL,
+       ``reads_limit`` overran in a three-step cycle, kept all three steps and closed both sectors with
+       tlast.
+     - ``read_past_limit``; ``a_sector_closed_at_end`` (no sector open when a read closes) in every
+       top-level test
    * - V4
      - The first step of a read carries the placeholder ``y1[-1] = 0``, which the noise predictor turned into
        ``-n1``, so pass 2 saw a made-up sample where pass 1 used zero.
