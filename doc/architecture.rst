@@ -450,7 +450,7 @@ cycles up to ``c - 1`` and the issues in cycles up to ``c + 14``, plus the steps
 and one spare record, so the overrunning cycle is kept whole. Its sectors end there as truncated, with the
 last flag on the last bit that the cycle decides, and the closing step follows. The steps of every later
 intake cycle of the read are dropped and its framing stays idle until the read gate falls. The cycle sets
-the sticky overrun bit.
+the sticky overrun bit, and the truncation bit of each track whose sector it ends.
 
 The time stamp of the step of bit ``k`` is the intake cycle of ``y1[k + 5]``, which is ``c0 + (k + 5) div
 2``, modulo 4096. A track-2 slip step carries the stamp of the normal step after it. The tail slip2 step
@@ -718,7 +718,8 @@ Errors, limits and reset
      - received bits are delivered, tlast on the last received bit, sticky truncation bit
    * - read beyond the read-length limit
      - beats leave late with the sticky late bit; at a step FIFO overrun, open sectors end as
-       truncated and later steps are dropped until the read gate falls, with the sticky overrun bit
+       truncated with the sticky truncation bit of their track, and later steps are dropped until the read
+       gate falls, with the sticky overrun bit
    * - sink holds tready low past the output buffer
      - the overflow rule of als_out
    * - known-data FIFO empty when a bit is needed
