@@ -1348,8 +1348,12 @@ module als_top_tb;
         note = "reset values, apb errors, w1c and wc after a read that misses both marks";
       end
       default: begin
-        fail($sformatf("unknown test %s", test_name));
-        conclude(0);
+        bit known = 0;
+        configure_more(known);
+        if (!known) begin
+          fail($sformatf("unknown test %s", test_name));
+          conclude(0);
+        end
       end
     endcase
     stream1.late_bound = sink1.mode == SINK_ALWAYS && !overflow_test;
@@ -1437,7 +1441,8 @@ module als_top_tb;
     int changed = 0;
     apb_read(REG_STATUS, status);
     bank = int'((status >> 2) & 1);
-    if (bank != 1) fail($sformatf("bank %0d active at the end, expected bank 1", bank));
+    if (bank != lms_bank_expected())
+      fail($sformatf("bank %0d active at the end, expected bank %0d", bank, lms_bank_expected()));
     for (int index = 0; index < FIR_COEFFICIENTS; index++) begin
       int filter = index / 12;
       int tap = index % 12;
@@ -1833,6 +1838,8 @@ module als_top_tb;
     check_bank_fields(banks2);
   endtask
 
+  `include "dv/tb/top/als_top_more.svh"
+
   initial begin
     static int unsigned value = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "zero_noise";
@@ -1880,11 +1887,13 @@ module als_top_tb;
       apb_post(1, REG_SYNC1, BAD_MARK);
       apb_post(1, REG_SYNC2, BAD_MARK);
     end
+    setup_more();
     apb_drain();
     start_channel();
     if (overflow_test) plan_stall();
     if (test_name == "kd_underrun") plan_kd_stall();
     if (swap_test) run_swaps();
+    run_more();
     if (reset_read >= 0) begin
       reset_at = cycle_of_index((windows[0].start + windows[0].stop) / 2) + LATENCY;
       while (cycle < reset_at) @(posedge clk);
@@ -1905,6 +1914,7 @@ module als_top_tb;
       note = $sformatf("%s, %0d partial writes refused", note, partial_writes);
     end
     if (test_name == "sat_counts" || test_name == "sat_deep") check_sat_clears();
+    check_more();
     conclude(1);
   end
 
