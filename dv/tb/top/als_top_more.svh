@@ -17,6 +17,7 @@
   longint swaps_held = 0;
   longint swaps_waiting = 0;
   longint tlast_stalls[1:2] = '{0, 0};
+  longint lms_updates[2] = '{0, 0};
 
   function automatic int lms_bank_expected();
     return lms_bank;
@@ -30,6 +31,7 @@
       if (dut.u_csr.u_als_csr_cover.swap_pend_q && !dut.u_csr.u_als_csr_cover.drain_q &&
           dut.u_csr.u_als_csr_cover.other_wr && !read_gate_i)
         swaps_held++;
+      if (dut.u_eq.u_als_eq_cover.upd_vld) lms_updates[dut.u_eq.u_als_eq_cover.upd_bank]++;
       if (t1_tvalid_o && t1_tlast_o && !t1_tready_i) tlast_stalls[1]++;
       if (t2_tvalid_o && t2_tlast_o && !t2_tready_i) tlast_stalls[2]++;
     end
@@ -45,11 +47,11 @@
       end
       "lms_bank0": begin
         als_chan_set(chan, "t2_offset", 5.0e-4);
-        plan_full_sectors(1);
+        plan_full_sectors(2);
         ctrl_mode = CTRL_LMS_EN;
         noisy_channel = 1;
         lms_bank = 0;
-        note = "decision-directed lms on bank 0 over one full sector, default noise at +5e-4";
+        note = "decision-directed lms on bank 0 over two full sectors, default noise at +5e-4";
       end
       "stall_tlast": begin
         als_chan_set(chan, "noiseless", 1.0);
@@ -86,7 +88,7 @@
         int unsigned status = 0;
         wait_bank_free(0);
         foreach (loaded_bank[offset]) apb_post(1, BANK0_BASE + offset, loaded_bank[offset]);
-        apb_post(1, REG_CTRL, CTRL_SWAP);
+        apb_post(1, REG_CTRL, CTRL_SWAP | ctrl_mode);
         apb_drain();
         for (int poll = 0; poll < 64; poll++) begin
           apb_read(REG_STATUS, status);
@@ -222,6 +224,13 @@
   // at the end, before the last comparison
   task automatic check_more();
     case (test_name)
+      "lms_bank0": begin
+        // bank 1 is free after the swap back, and only a bank in use is updated
+        if (lms_updates[0] == 0 || lms_updates[1] != 0)
+          fail($sformatf("lms updates %0d to bank 0 and %0d to the free bank 1", lms_updates[0],
+                         lms_updates[1]));
+        note = $sformatf("%s, %0d lms updates", note, lms_updates[0]);
+      end
       "swap_meet": begin
         if (pending_swap_writes == 0) fail("no SWAP write met a pending swap");
         if (swaps_held == 0) fail("no bank 0 write met the cycle in which the swap would apply");
