@@ -15,7 +15,7 @@ COV_NNP_BIN := $(COV_BUILD)/nnp/obj/Vals_nnp_tb
 .PHONY: coverage cov-build
 
 # same sources and flags as the plain testbenches
-$(COV_TOP_BIN): $(COV_MAIN) $(TOP_TB_SRC) $(TOP_BUILD)/libals_top_model.a $(RTL_F) $(SVA_F) dv/model/als_model_dpi.svh \
+$(COV_TOP_BIN): $(COV_MAIN) $(TOP_TB_SRC) $(TOP_TB_INC) $(TOP_BUILD)/libals_top_model.a $(RTL_F) $(SVA_F) dv/model/als_model_dpi.svh \
                 $(wildcard rtl/*/*.v rtl/*/*.f rtl/include/*.vh dv/sva/*.sv)
 	@mkdir -p $(COV_BUILD)/top/obj
 	$(VERILATOR) $(call cov_flags,$(TOP_VFLAGS),Vals_top_tb) -Mdir $(COV_BUILD)/top/obj -f $(RTL_F) -f $(SVA_F) $(TOP_TB_SRC) \

@@ -1,6 +1,7 @@
 TOP_BUILD := $(BUILD)/top
 TOP_TESTS := dv/tests/top_tests.txt
 TOP_TB_SRC := dv/tb/top/als_top_pkg.sv dv/tb/top/als_top_tb.sv
+TOP_TB_INC := dv/tb/top/als_top_more.svh
 TOP_MODEL_C := $(filter-out dv/model/test_% dv/model/run_% dv/model/%_test.c,$(wildcard dv/model/*.c))
 TOP_MODEL_O := $(patsubst dv/model/%.c,$(TOP_BUILD)/model/%.o,$(TOP_MODEL_C))
 TOP_TB_C := $(wildcard dv/tb/top/*.c)
@@ -25,7 +26,7 @@ $(TOP_BUILD)/libals_top_model.a: $(TOP_MODEL_O) $(TOP_TB_O)
 	ar rcs $@ $^
 
 # the model is compiled as c and linked as a library because verilator compiles listed .c files as c++
-$(TOP_BIN): $(TOP_TB_SRC) dv/tb/top/als_top_more.svh $(TOP_BUILD)/libals_top_model.a $(RTL_F) $(SVA_F) dv/model/als_model_dpi.svh \
+$(TOP_BIN): $(TOP_TB_SRC) $(TOP_TB_INC) $(TOP_BUILD)/libals_top_model.a $(RTL_F) $(SVA_F) dv/model/als_model_dpi.svh \
             $(wildcard rtl/*/*.v rtl/*/*.f rtl/include/*.vh dv/sva/*.sv)
 	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/obj -f $(RTL_F) -f $(SVA_F) $(TOP_TB_SRC) \
 	  $(abspath $(TOP_BUILD)/libals_top_model.a) -o Vals_top_tb
