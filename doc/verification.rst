@@ -88,6 +88,20 @@ Top-level tests
      - 16 full sectors in one read at +5x10^-4, then two one-sector reads
    * - ``sat_counts``, ``sat_deep``
      - one truncated read with the reader gain into the ADC limits
+   * - ``swap_meet``
+     - a swap written twice in the data field of a truncated read, a bank-0 write completing in the cycle
+       the gate falls, a write to bank 1 while it drains and a swap back that waits for the drain
+   * - ``lms_bank0``
+     - decision-directed LMS on bank 0 over two full sectors at +5x10^-4, updates of the free bank 1
+       counted as errors
+   * - ``stall_tlast``
+     - both sinks stalled for 50 cycles from the cycle in which the model's tlast beat of a truncated
+       read leaves
+   * - ``kd_underrun_t1``
+     - known-data LMS with the track-1 known data stalled in mid-sector
+   * - ``config_values``
+     - LATENCY, DET, LOOP, PREEQ and LMS written to other legal values and read back before a truncated
+       read with decision-directed LMS
 
 Coverage
 --------

@@ -165,6 +165,10 @@
     end
     if (((status >> 2) & 1) != 1 || bank_state(status, 0) != BANK_FREE)
       fail($sformatf("status %08h, expected bank 1 active and bank 0 free before the second read", status));
+    apb_read(BANK0_BASE + TARGET_OWN, value);
+    if (value != loaded_bank[TARGET_OWN])
+      fail($sformatf("bank 0 own target reads %08h after the write that held the swap, written %08h", value,
+                     loaded_bank[TARGET_OWN]));
     apb_read(BANK1_BASE + TARGET_OWN, value);
     if (value != loaded_bank[TARGET_OWN])
       fail($sformatf("bank 1 own target reads %08h after a refused write, loaded %08h", value,

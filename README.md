@@ -72,7 +72,8 @@ timing-error word and pass-1 step with the bit-exact model.
 
 | result | figure | make target |
 |---|---|---|
-| top-level tests | 17 of 21 pass, 4 known failures (below) | `make test-top` |
+| top-level tests | 17 of 21 pass, 4 known failures (below), measured before the five tests of the next row were added | `make test-top` |
+| swap rules, LMS on bank 0, tlast stalls, track-1 known-data underrun, configuration off reset | `swap_meet`, `lms_bank0`, `stall_tlast`, `kd_underrun_t1` and `config_values` pass when run alone, in 1 s, 7 s, 1 s, 7 s and 1 s once built; in the coverage build they hit the 8 cover points of the swap rows, `error_write_draining_bank`, `lms_update_bank0`, `stall_tlast_track1`, `stall_tlast_track2` and `kd_underrun_track1` | `make test-top-one TEST=...` |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4 (15 track-2 slips), 0 bit errors | `make test-top` (`zero_noise`, `zero_noise_offset`) |
 | slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1, 37 slips of each kind, one in mid-window and one on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
 | read-length limit | 16 full sectors in one read at +5x10^-4, then two one-sector reads, 663,552 bits per track, 335 track-2 slips, 0 bit errors, every track-1 beat at its due time, track-2 beats at most 10 cycles behind theirs | `make test-top` (`reads_limit`) |
@@ -138,17 +139,18 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
   outside the make targets; `reads_limit` shows every beat on time at the limit with the default LATENCY.
 - `reset_traffic` spaces its reads 1,600 cycles apart, because reloading a bank with the perceptron after
   a reset takes about 1,400 cycles of APB writes.
-- `make coverage`, and with it `make ci`, fails on 10 cover points that no test hits.
+- `make coverage`, and with it `make ci`, fails on 2 cover points that no test hits.
   `step_fifo_high_water`: the long read of `reads_limit` never leaves 320 records in the step FIFO, the
-  surplus of the read-length limit. `step_fifo_overrun`: no test reads past the limit. `kd_underrun_track1`:
-  `kd_underrun` stalls only track-2 known data. `stall_tlast_track1` and `stall_tlast_track2`: no sink
-  stalls on a tlast beat. `error_write_draining_bank`: `regs` writes to the active bank only.
-  `swap_written_while_pending`, `swap_waits_for_drain` and `swap_held_by_write`: the swap rows of the
-  interface manual's table of meeting requests are not tested. `lms_update_bank0`: every LMS test adapts
-  bank 1, which the set-up swap makes active.
-- Not covered by any test: writes to LATENCY, DET, LOOP, PREEQ and LMS (the tests keep their reset values),
-  the clamp arms of the timing-error words in als_eq_te, als_frm_ted and als_itr_ted and of the loop word in
-  als_itr_loop, counter saturation, a read whose last step is a window's first, the track-2 queue clamp in
+  surplus of the read-length limit. `step_fifo_overrun`: no test reads past the limit. The swap,
+  bank-0 LMS, tlast-stall and track-1 underrun points are hit by `swap_meet`, `lms_bank0`, `stall_tlast`
+  and `kd_underrun_t1`, which was checked on the coverage build of the top with those tests only. The
+  full `make coverage` has not been run with them.
+- `swap_meet` holds a swap with a bank-0 write in the cycle the read gate falls, so the one-cycle delay of
+  the swap is seen only by the bound cover checker and not at the ports. The write itself completes
+  without PSLVERR and its value reads back. The case of a write in the gap between both tracks' data
+  fields within a read is not tested.
+- Not covered by any test: the clamp arms of the timing-error words in als_eq_te, als_frm_ted and
+  als_itr_ted and of the loop word in als_itr_loop, counter saturation, a read whose last step is a window's first, the track-2 queue clamp in
   als_frm_form, one spill case in als_out_pack and a backward warm-up start from idle in als_det_engine
   (`dv/cov/cov_report.py --list-missed` on `$(BUILD)/cov/merged.dat` lists them).
 - Not done yet: a read past the read-length limit, a per-beat latency histogram, track-2 lock time and
