@@ -72,8 +72,8 @@ timing-error word and pass-1 step with the bit-exact model.
 
 | result | figure | make target |
 |---|---|---|
-| top-level tests | 17 of 21 pass, 4 known failures (below), measured before the five tests of the next row were added | `make test-top` |
-| swap rules, LMS on bank 0, tlast stalls, track-1 known-data underrun, configuration off reset | `swap_meet`, `lms_bank0`, `stall_tlast`, `kd_underrun_t1` and `config_values` pass when run alone, in 1 s, 7 s, 1 s, 7 s and 1 s once built; in the coverage build they hit the 8 cover points of the swap rows, `error_write_draining_bank`, `lms_update_bank0`, `stall_tlast_track1`, `stall_tlast_track2` and `kd_underrun_track1` | `make test-top-one TEST=...` |
+| top-level tests | 22 of 26 pass, 4 known failures (below), 153 s on a shared machine once built | `make test-top` |
+| swap rules, LMS on bank 0, tlast stalls, track-1 known-data underrun, configuration off reset | `swap_meet`, `lms_bank0`, `stall_tlast`, `kd_underrun_t1` and `config_values` pass in 1 s, 6 s, 1 s, 7 s and 1 s; in the coverage build they hit the 8 cover points of the swap rows, `error_write_draining_bank`, `lms_update_bank0`, `stall_tlast_track1`, `stall_tlast_track2` and `kd_underrun_track1` | `make test-top` |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4 (15 track-2 slips), 0 bit errors | `make test-top` (`zero_noise`, `zero_noise_offset`) |
 | slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1, 37 slips of each kind, one in mid-window and one on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
 | read-length limit | 16 full sectors in one read at +5x10^-4, then two one-sector reads, 663,552 bits per track, 335 track-2 slips, 0 bit errors, every track-1 beat at its due time, track-2 beats at most 10 cycles behind theirs | `make test-top` (`reads_limit`) |
