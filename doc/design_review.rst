@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had only the requireme
 reading of the plan added five cases (N1 to N5). The double-precision twin of the algorithm found N6 and
 N7, and the top-level testbench found N8. The noise predictor, the second pass, the step pairing through
 the equalizer delay, the clamped loop word and the shorter detector schedule were reviewed in the same way
-before they were merged, which gave V1 to V7. Each row gives the failing case, its severity, the fix now
+before they were merged, which gave V1 to V7. The capture SRAM, the known-data timing rule, the read-gate
+gap and the overrun point were reviewed in the same way, which gave C1 to C10, and the bank ownership proof
+found F1. Each row gives the failing case, its severity, the fix now
 in the architecture manual, and the test or run that covers it. A test named here as planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
 
@@ -240,3 +242,73 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - minor
      - The LATENCY field is specified up to 600, the requirements' bound.
      - none; values above 600 are outside the specification
+   * - C1
+     - CTRL.SWAP read back 1 while a swap was pending and CTRL.CAP_ARM read back CAP_BUSY. Firmware that
+       changes LMS_EN by a read-modify-write of CTRL wrote them back, so a finished capture was armed again
+       and its records lost, or a second swap reactivated the old bank while firmware rewrote it.
+     - serious
+     - SWAP and CAP_ARM read as zero. STATUS keeps SWAP_PENDING and CAP_BUSY.
+     - ``regs`` and ``capture_slip`` top-level tests (CTRL read back against the model); ``test-csr``
+   * - C2
+     - The capture window was listed as RO, whose writes complete normally, while the error rules gave a
+       write to it PSLVERR.
+     - minor
+     - The window's access type says that a write gets PSLVERR.
+     - ``sticky_events`` top-level test (PSLVERR cases); ``test-csr``
+   * - C3
+     - The capture table armed the capture from cycle ``q + 1`` and took step 0 from cycle ``q``, so a
+       data-bit-0 step issued in the cycle of the arm write had two readings.
+     - minor
+     - The table says that steps reach the capture one cycle after their issue, so a step issued in cycle
+       ``q`` is taken.
+     - ``test-csr`` (arm at data bit 0 offsets -1, 0 and +1)
+   * - C4
+     - A read whose real steps end fewer than 4,096 steps after step 0 could still fill the capture with its
+       closing and padding steps, against the text that it leaves the capture armed.
+     - minor
+     - Issued steps are counted with the closing and padding steps, and a done capture can end in them.
+     - ``test-csr``; ``capture_rearm`` top-level test
+   * - C5
+     - The records hold no read step number, so firmware cannot place the detector's windows and warm-ups
+       as pass 1 did, and its pass-1 LLRs, the predictor's inputs, differ where a warm-up has not converged.
+     - serious
+     - open; the step number of capture step 0 (mod 64) needs a register, or the capture must start at a
+       window boundary
+     - none
+   * - C6
+     - A read aborted in the last 64 data bits of sector ``s`` leaves the first beat of ``s + 1`` at the
+       head of the known-data FIFO, and a retry of ``s`` trains on the bits of ``s + 1`` with valid flags set.
+     - serious
+     - open unless stated otherwise in the README; the known-data FIFOs must be emptied at a read's end and
+       kd ready held low while the read gate is low
+     - none
+   * - C7
+     - The overrun text ended open sectors as truncated, but the error table set the truncation bit only
+       when the read gate falls inside a sector.
+     - minor
+     - An overrun sets the truncation bit of each track whose sector it ends.
+     - ``read_past_limit`` in ``make test-slip`` (STICKY against the model)
+   * - C8
+     - Row R6 described ``a_al1_empty_at_read`` as an empty alignment FIFO at a read's start, which cannot
+       hold, because about 370 entries of the previous read are still there after a 50-cycle gap.
+     - minor
+     - Row R6 now describes the check that is made.
+     - ``reads_min_gap`` top-level test
+   * - C9
+     - A beat is due at its later bit's stamp plus LATENCY, so the earlier LLR of a track-1 beat leaves
+       LATENCY + 1 cycles after its own sample, 601 at LATENCY 600, and a track-2 LLR up to LATENCY + 11.
+     - serious
+     - open; a beat due at its earlier bit's stamp, or LATENCY capped at 589
+     - none
+   * - C10
+     - The long read of ``reads_limit`` holds about 300 track-2 slips, 20 short of the limit, so the full
+       backlog, the 13-cycle margin of the budget and the 210-cycle gap after a read at the limit are not run.
+     - serious
+     - open; a read of 320 track-2 slips followed by the minimum gap
+     - none
+   * - F1
+     - A swap applied in the first access cycle of an APB write to the free bank made that bank active, and
+       the write, whose error was decided in that cycle, landed in it in the second cycle.
+     - serious
+     - A pending swap waits through both access cycles of a write to the other bank, in RTL and model.
+     - ``als_csr_bank`` proof of ``make formal`` (fails on the old RTL in 6 cycles, proved on the new)

@@ -1359,6 +1359,7 @@ module als_top_tb;
         bit known;
         regs_configure(known);
         if (!known) slip_configure(known);
+        if (!known) configure_more(known);
         if (!known) begin
           fail($sformatf("unknown test %s", test_name));
           conclude(0);
@@ -1451,7 +1452,8 @@ module als_top_tb;
     int changed = 0;
     apb_read(REG_STATUS, status);
     bank = int'((status >> 2) & 1);
-    if (bank != 1) fail($sformatf("bank %0d active at the end, expected bank 1", bank));
+    if (bank != lms_bank_expected())
+      fail($sformatf("bank %0d active at the end, expected bank %0d", bank, lms_bank_expected()));
     for (int index = 0; index < FIR_COEFFICIENTS; index++) begin
       int filter = index / 12;
       int tap = index % 12;
@@ -1853,6 +1855,7 @@ module als_top_tb;
 
   `include "als_top_regs.svh"
   `include "als_top_slip.svh"
+  `include "dv/tb/top/als_top_more.svh"
 
   initial begin
     static int unsigned value = 0;
@@ -1901,12 +1904,14 @@ module als_top_tb;
       apb_post(1, REG_SYNC1, BAD_MARK);
       apb_post(1, REG_SYNC2, BAD_MARK);
     end
+    setup_more();
     apb_drain();
     start_channel();
     if (overflow_test) plan_stall();
     if (test_name == "kd_underrun") plan_kd_stall();
     if (swap_test) run_swaps();
     regs_during_run();
+    run_more();
     if (reset_read >= 0) begin
       reset_at = cycle_of_index((windows[0].start + windows[0].stop) / 2) + LATENCY;
       while (cycle < reset_at) @(posedge clk);
@@ -1929,6 +1934,7 @@ module als_top_tb;
     end
     if (test_name == "sat_counts" || test_name == "sat_deep") check_sat_clears();
     regs_final_checks();
+    check_more();
     conclude(1);
   end
 
