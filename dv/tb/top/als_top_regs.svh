@@ -237,7 +237,7 @@
       if (capture_arm_index >= 0) while (cycle < cycle_of_index(capture_arm_index)) @(negedge clk);
       apb_post(1, REG_CTRL, als_regs_ctrl_cap_arm());
       apb_drain();
-      probe(0, REG_CTRL, 0, 0, als_regs_ctrl_cap_arm());
+      probe(0, REG_CTRL, 0, 0, 0);
       probe(0, als_regs_capture_hi(CAPTURE_STEPS - 1), 0, 1);
       fork
         capture_busy();

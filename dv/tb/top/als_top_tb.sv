@@ -1607,12 +1607,14 @@ module als_top_tb;
   task automatic check_access_errors();
     int unmapped[] = '{'h0034, 'h003C, 'h0060, 'h0FFC, 'h10C0, 'h1108, 'h13FC, 'h19C0, 'h1A88, 'h1FFC,
                        'h20C0, 'h2108, 'h29C0, 'h2A88, 'h2FFC, 'h3000, 'h7FFC};
-    bit capture_error = als_mdl_capture_built() == 0;
+    int capture_error = 0;
 
     // reads
     foreach (unmapped[index]) probe(0, unmapped[index], 0, 1);
-    probe(0, CAPTURE_BASE, 0, capture_error);
-    probe(0, 'hFFFC, 0, capture_error);
+    // no capture has been made, so the model refuses capture reads unless it was built without capture
+    void'(als_mdl_apb_read(model, CAPTURE_BASE, capture_error));
+    probe(0, CAPTURE_BASE, 0, capture_error != 0);
+    probe(0, 'hFFFC, 0, capture_error != 0);
     probe(0, REG_ID + 3, 0, 0, als_regs_reset(0));
 
     // writes with an error, bank 0 being active
