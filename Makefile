@@ -49,10 +49,11 @@ clean:
 mutant-proofs:
 	@set -e; for id in $$(grep -o '^M[0-9]*' dv/mutants/equivalent.tsv); do dv/mutants/proofs/prove.sh $$id; done
 
-# full-design synthesis and timing on ASAP7 at the slow corner, outside ci
-SYNTH_WORK ?= /tmp/als-synth
+# synthesis and timing on ASAP7 at the slow corner, of the block or of one unit, outside ci
+SYNTH_TOP ?= als_top
+SYNTH_WORK ?= /tmp/syn-$(SYNTH_TOP)
 SYNTH_FLOW = env -u MAKEFLAGS -u MAKELEVEL -u BUILD $(MAKE) -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk SYNTH_TOP=$(SYNTH_TOP)
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -61,4 +62,4 @@ synth:
 	@start=$$(date +%s); \
 	cd $(SYNTH_WORK) && $(SYNTH_FLOW) synth; status=$$?; \
 	echo "synth run time: $$(( $$(date +%s) - start )) s"; [ $$status -eq 0 ]
-	syn/report.py $(SYNTH_WORK)
+	syn/report.py $(SYNTH_WORK) $(SYNTH_TOP)

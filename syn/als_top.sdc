@@ -7,6 +7,10 @@ set input_max 520
 set input_min 50
 set output_max 520
 set output_min 0
+if {[info exists ::env(ALS_PORT_MAX)] && $::env(ALS_PORT_MAX) ne ""} {
+  set input_max $::env(ALS_PORT_MAX)
+  set output_max $::env(ALS_PORT_MAX)
+}
 
 set inputs [all_inputs -no_clocks]
 set_input_delay -max $input_max -clock clk $inputs

@@ -1,6 +1,8 @@
 export PLATFORM = asap7
-export DESIGN_NAME = als_top
-export DESIGN_NICKNAME = als_top
+# a unit can be timed on its own with SYNTH_TOP=als_nnp and the like
+SYNTH_TOP ?= als_top
+export DESIGN_NAME = $(SYNTH_TOP)
+export DESIGN_NICKNAME = $(SYNTH_TOP)
 
 ALS_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 ALS_LISTS := $(shell sed -n 's/^-f //p' $(ALS_ROOT)/rtl/als.f)
@@ -30,6 +32,16 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 
-# per-unit paths and register counts for syn/report.sh
+# Ports of a unit top face registers of the neighbouring units, not the SoC, so they get the
+# budget of a clock-to-output and a short wire instead of the block's port budget.
+ifneq ($(SYNTH_TOP),als_top)
+export ALS_PORT_MAX = 200
+endif
+
+# per-unit paths and register counts for syn/report.py
+ifeq ($(SYNTH_TOP),als_top)
 export ALS_UNITS = u_eq u_itr u_frm u_det1 u_det2 u_nnp u_out u_csr
+else
+export ALS_UNITS =
+endif
 export POST_SYNTH_TCL = $(ALS_ROOT)/syn/paths.tcl

@@ -3,14 +3,16 @@ set file [open $report w]
 puts $file "worst_slack [sta::worst_slack -max]"
 puts $file "total_negative_slack [sta::total_negative_slack -max]"
 
-# named cells and footprint area per unit, unnamed logic under top
+# cells and footprint area per instance of the top, generate indices merged, cells of the top itself under top
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 array set unit_cells {}
 array set unit_area {}
 foreach inst [$block getInsts] {
-  set unit [lindex [split [$inst getName] "./"] 0]
-  if {![string match "u_*" $unit]} {
+  set parts [split [$inst getName] "./"]
+  if {[llength $parts] > 1} {
+    regsub {\\?\[.*$} [lindex $parts 0] "" unit
+  } else {
     set unit top
   }
   set master [$inst getMaster]
@@ -27,11 +29,21 @@ foreach unit [lsort [array names unit_cells]] {
 }
 close $file
 
-# worst setup paths ending in each unit
-foreach unit $::env(ALS_UNITS) {
+# worst setup paths ending in each unit, the listed units of the block or every instance of a unit top
+set units {}
+if {[info exists ::env(ALS_UNITS)]} {
+  set units $::env(ALS_UNITS)
+}
+if {[llength $units] == 0} {
+  set units [lsearch -all -inline -not -exact [lsort [array names unit_cells]] top]
+}
+foreach unit $units {
   set cells [get_cells -quiet "$unit/*"]
   if {[llength $cells] == 0} {
     set cells [get_cells -quiet "$unit.*"]
+  }
+  if {[llength $cells] == 0} {
+    set cells [get_cells -quiet "$unit*"]
   }
   set file [open $report a]
   puts $file "unit_paths $unit [llength $cells]"

@@ -18,7 +18,7 @@ def read_lines(path):
 
 
 # cell count and area from the yosys statistics, the last count being the whole design
-def parse_stat(path):
+def parse_stat(path, top):
     cells = None
     area = None
     modules = {}
@@ -32,7 +32,7 @@ def parse_stat(path):
         match = re.match(rf"^Chip area for (top )?module '\\?(\S+)': ({number_re})$", text)
         if match:
             modules[match.group(2)] = float(match.group(3))
-            if match.group(1) or match.group(2) == "als_top":
+            if match.group(1) or match.group(2) == top:
                 area = float(match.group(3))
             continue
         known = (
@@ -124,10 +124,11 @@ def parse_paths(path):
 
 
 def main():
-    if len(sys.argv) != 2:
-        fail("usage: report.py SYNTH_WORK")
-    base = Path(sys.argv[1]) / "reports" / "asap7" / "als_top" / "base"
-    cells, area, _ = parse_stat(base / "synth_stat.txt")
+    if len(sys.argv) not in (2, 3):
+        fail("usage: report.py SYNTH_WORK [TOP]")
+    top = sys.argv[2] if len(sys.argv) == 3 else "als_top"
+    base = Path(sys.argv[1]) / "reports" / "asap7" / top / "base"
+    cells, area, _ = parse_stat(base / "synth_stat.txt", top)
     summary, areas, units = parse_paths(base / "synth_paths.rpt")
 
     print(f"cells {cells}")
@@ -141,8 +142,10 @@ def main():
         label = "unnamed" if unit == "top" else unit
         print(f"  {label:<10} {count:>8} {footprint:>12.1f}")
 
+    # the block must report every unit, a unit top reports its own instances
     print("worst paths by endpoint unit")
-    for unit in UNITS + ["all"]:
+    expected = UNITS if top == "als_top" else [unit for unit in units if unit != "all"]
+    for unit in expected + ["all"]:
         if unit not in units:
             fail(f"no section for {unit}")
         record = units[unit]
@@ -154,6 +157,9 @@ def main():
             continue
         for item in record["paths"]:
             print(f"  {unit:<8} {item['slack']:>9.1f}  {item['start']} -> {item['end']}")
+
+    if summary["worst_slack"] < 0:
+        fail(f"setup not met at {summary['worst_slack']:.1f} ps")
 
 
 if __name__ == "__main__":
