@@ -611,8 +611,10 @@ Latency budget
 --------------
 
 The depths are counted from the stamp of a step at full arrival. The depth to the issue of a step (20
-cycles in all), the two passes and the noise predictor were measured in the top-level testbench, and the
-output path is fixed by als_out.
+cycles in all) and the two passes were measured in the top-level testbench. The noise predictor takes
+``ALS_NNP_LAT`` (21 cycles) after the cycle in which step k + 2 arrives, and the output path is fixed by
+als_out. Pass 2 was measured with a predictor of 16 cycles, and its window starts can fall on the other
+parity with the deeper predictor.
 
 .. list-table::
    :header-rows: 1
@@ -630,20 +632,20 @@ output path is fixed by als_out.
    * - pass 1 (window schedule 174, pipeline 12)
      - 186
    * - noise predictor, with the wait for step k + 2
-     - 17
+     - 22
    * - pass 2, whose window starts fall on the other cycle parity
      - 187
    * - scaling, packing and the output buffer
      - 7
    * - pipeline
-     - 417
+     - 422
    * - programmed latency (default)
      - 590, within the limit of 600
 
 The rest of the latency is held in als_out. At +5x10^-4 the step stream runs at 2.001 steps per cycle
 against the two a pass takes, so the step FIFO fills by about one step per 1,000 cycles. The 320 surplus
-steps of the read-length limit take 160 cycles. The pipeline leaves 173 cycles at the default latency, so
-the limit is met with 13 cycles to spare. Between reads the backlog, the closing and tail steps and up to
+steps of the read-length limit take 160 cycles. The pipeline leaves 168 cycles at the default latency, so
+the limit is met with 8 cycles to spare. Between reads the backlog, the closing and tail steps and up to
 95 padding steps of the last window must drain before the next read's first step is issued, so after a read
 at the limit the read gate must stay low for at least 210 cycles. A shorter gap leaves the next read
 starting behind, and the delays add up from read to read.

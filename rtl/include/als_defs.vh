@@ -120,7 +120,7 @@ localparam integer ALS_NN_ACC_W = 21;
 localparam integer ALS_NN_ACT_W = 8;
 localparam integer ALS_NN_SHIFT_W = 16;
 localparam integer ALS_NN_TANH_SEG = 32;
-localparam integer ALS_NNP_LAT = 16;
+localparam integer ALS_NNP_LAT = 21;
 
 // apb and registers
 localparam integer ALS_APB_AW = 16;

@@ -29,8 +29,8 @@ module als_nnp_lane (
   localparam integer SH_L1 = 0;
   localparam integer SH_HID = 4;
   localparam integer SH_OUT = 8;
-  // stages from the window register to the estimates
-  localparam integer DEPTH = 14;
+  // stages from the window register to the estimates, four per hidden layer and three for the outputs
+  localparam integer DEPTH = 4 * ALS_NN_LAYERS + 3;
 
   // first hidden layer
   wire vld_l1;

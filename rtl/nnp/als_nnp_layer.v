@@ -30,8 +30,9 @@ module als_nnp_layer #(
   // wide enough for the bias shifted up by 15 on top of the 21-bit accumulator
   localparam integer SUM_W = 24;
   localparam integer ROWS = IN_NUM + 1;
-  localparam integer STG_SUM = 1;
-  localparam integer DEPTH = STG_SUM + 1 + TANH;
+  // stages: products, carry-save tree, final add with shift and saturation, activation
+  localparam integer STG_SAVE = 1;
+  localparam integer DEPTH = STG_SAVE + 2 + TANH;
   localparam signed [SUM_W-1:0] ACT_MAX = 127;
   localparam signed [SUM_W-1:0] ACT_MIN = -128;
 
@@ -52,7 +53,7 @@ module als_nnp_layer #(
   wire [IN_NUM*OUT_NUM*8-1:0] weight = bank_i ? weight1_i : weight0_i;
   wire [OUT_NUM*8-1:0] bias = bank_i ? bias1_i : bias0_i;
   wire [3:0] shift_prod = bank_i ? shift1_i : shift0_i;
-  wire [3:0] shift_act = bank_q[STG_SUM] ? shift1_i : shift0_i;
+  wire [3:0] shift_act = bank_q[STG_SAVE] ? shift1_i : shift0_i;
 
   // bias row, scaled up so it can join the sum ahead of the shift, with the rounding bit below it
   wire [SUM_W-1:0] round_row = ({{(SUM_W - 1) {1'b0}}, 1'b1} << shift_prod) >> 1;
@@ -95,32 +96,38 @@ module als_nnp_layer #(
           .carry_o(carry)
       );
 
-      // final add
+      reg [SUM_W-1:0] sum_q;
+      reg [SUM_W-1:0] carry_q;
+      always @(posedge clk) begin
+        sum_q   <= sum;
+        carry_q <= carry;
+      end
+
+      // final add, shift, saturate
       wire [SUM_W-1:0] total;
       als_nnp_add #(
           .W(SUM_W)
       ) u_add (
-          .a_i  (sum),
-          .b_i  (carry),
+          .a_i  (sum_q),
+          .b_i  (carry_q),
           .sum_o(total)
       );
 
-      reg [SUM_W-1:0] total_q;
-      always @(posedge clk) begin
-        total_q <= total;
-      end
-
-      // shift, saturate
-      wire signed [SUM_W-1:0] scaled = $signed(total_q) >>> shift_act;
+      wire signed [SUM_W-1:0] scaled = $signed(total) >>> shift_act;
       wire [ACT_W-1:0] u = (scaled > ACT_MAX) ? 8'h7f : (scaled < ACT_MIN) ? 8'h80 :
           scaled[ACT_W-1:0];
+
+      reg [ACT_W-1:0] u_q;
+      always @(posedge clk) begin
+        u_q <= u;
+      end
 
       // activation, or the linear output straight to the caller
       if (TANH != 0) begin : g_tanh
         wire [ACT_W-1:0] h;
         reg  [ACT_W-1:0] h_q;
         als_nnp_tanh u_tanh (
-            .u_i(u),
+            .u_i(u_q),
             .h_o(h)
         );
         always @(posedge clk) begin
@@ -128,7 +135,7 @@ module als_nnp_layer #(
         end
         assign y_o[j*ACT_W+:ACT_W] = h_q;
       end else begin : g_linear
-        assign y_o[j*ACT_W+:ACT_W] = u;
+        assign y_o[j*ACT_W+:ACT_W] = u_q;
       end
     end
   endgenerate
