@@ -150,8 +150,7 @@ def main():
             fail(f"no section for {unit}")
         record = units[unit]
         if unit != "all" and record["cells"] == 0:
-            print(f"  {unit:<8} not in the netlist")
-            continue
+            fail(f"{unit} has no cell in the netlist")
         if not record["paths"]:
             print(f"  {unit:<8} no constrained path")
             continue
