@@ -34,7 +34,7 @@ header `sw/als_regs.h`.
 | als_itr | cubic Farrow interpolators on both readers, one to three track-2 samples per cycle, second-order loop with acquisition (delay 10) and tracking (delay 16) gain sets, 16 phase bins, slips with wrap hysteresis |
 | als_frm | one-tap DFE decisions, preamble and sync-mark detection per track, step former that pairs each step with the loop decision of its own bit and a track-2 sample queue, 512-record step FIFO, closing and padding steps, known-data intake, LMS errors, track-2 timing error, first alignment FIFO |
 | als_det | windowed 16-state max-log-MAP with two engines, 64-step windows and 32-step warm-ups, slip steps with two branches per state, 12-bit modulo metrics with a carry-save ACS, 186 cycles from step in to LLR out; instantiated as pass 1 and pass 2 |
-| als_nnp | 20-8-8-8-8-2 perceptron in two fully unrolled lanes (736 multipliers), 8-bit weights and activations, 21-bit accumulators, 32-segment piecewise-linear tanh from a generated table, bank chosen per step, 16 cycles deep |
+| als_nnp | 20-8-8-8-8-2 perceptron in two fully unrolled lanes (736 multipliers), 8-bit weights and activations, 21-bit accumulators, 32-segment piecewise-linear tanh from a generated table, bank chosen per step, 21 cycles deep |
 | als_out | LLR scaling to 6 bits without zero, per-track packing, fixed latency, 256-beat output buffers, overflow rule with the held tlast beat |
 | als_csr | APB4 slave with partial writes refused, control, status, sticky bits, counters, two banks of FIR coefficients, targets, perceptron weights, biases and shifts, bank swap rule with draining through pass 2 |
 
@@ -53,7 +53,7 @@ header `sw/als_regs.h`.
 | `make mutant-proofs` | equivalence proofs of the rows listed in `dv/mutants/equivalent.tsv` |
 | `make ber` | pass-1, pass-2 and twin BER of the RTL at three SNRs over six sectors per track, outside `ci` |
 | `make train-nnp` | perceptron training, which rewrites `dv/tests/cases/nnp_bank.txt` and `nnp_float.txt` |
-| `make synth` | ORFS synthesis of the full design on ASAP7 at the slow corner, outside `ci` (needs `FLOW_HOME`) |
+| `make synth` | ORFS synthesis on ASAP7 at the slow corner of the block, or of one unit with `SYNTH_TOP=als_nnp` and the like, in `/tmp/syn-<top>`, outside `ci` (needs `FLOW_HOME`) |
 | `make twin-loop`, `make twin-ber` | loop and BER figures of the double-precision twin |
 
 Generated inputs are committed with their generator: `dv/tests/cases/bank_default.txt` (FIR start
@@ -75,7 +75,7 @@ timing-error word and pass-1 step with the bit-exact model.
 | bank swaps between back-to-back sectors at -5x10^-4 | both swaps land between the data fields of both tracks, no sector mixes banks | `make test-top` (`swap_skew`) |
 | noise cancellation, pass-2 over pass-1 errors | track 1: 0.436, 0.335, 0.272; track 2: 0.610, 0.506, 0.373 at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
 | fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 607/633 (-4.1%), 351/336 (+4.5%), 250/248 (+0.8%); track 2: 1,151/1,136 (+1.3%), 740/740 (0.0%), 487/496 (-1.8%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` (66 s once built) |
-| noise predictor | 19 of 19 own tests, 43,456 steps bit-exact, 16 cycles from the window move to the output | `make test-nnp` |
+| noise predictor | 19 of 19 own tests, 43,456 steps bit-exact, 21 cycles from the window move to the output | `make test-nnp` |
 | detector pass | 12 of 12 own tests, 186 cycles from step in to LLR out at full arrival | `make test-det` |
 | timing loop | 252,000 intake cycles, 496,162 samples per reader, 546 track-2 and 458 track-1 slips, 0 mismatches, 1 known failure | `make test-itr` |
 | reference model self-test | 1,605 checks, 1 known failure | `make test-model` |
@@ -121,10 +121,10 @@ Generated inputs are committed with their generator: `dv/tests/cases/bank_defaul
   als_nnp existed, so it holds no row of that unit.
 - The capture SRAM is not built. CAP_ARM has no effect and every access to the capture window returns
   PSLVERR.
-- Synthesis has not been run on the full design. The figures above leave out the noise predictor (about
-  307,000 cells in a separate estimate) and pass 2, the detector pass alone is about 626,000 cells, and no
-  placement, hold or fast-corner timing has been run. The committed `make synth` target was not run end to
-  end; the figures come from the same flow started by hand.
+- Synthesis of the full design with the noise predictor and pass 2 has not finished yet. The block
+  figures above leave out both, and als_det and als_eq have been timed only in that earlier run. The
+  noise predictor was timed on its own (`make synth SYNTH_TOP=als_nnp`), where the ports of a unit top get
+  a budget of 200 ps instead of the block's 520 ps. No placement, hold or fast-corner timing has been run.
 - The latency budget of 417 cycles (architecture manual) comes from stage depths measured with a probe
   outside the make targets; `reads_limit` shows every beat on time at the limit with the default LATENCY.
 - `reset_traffic` spaces its reads 1,600 cycles apart, because reloading a bank with the perceptron after
