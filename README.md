@@ -82,6 +82,7 @@ timing-error word and pass-1 step with the bit-exact model.
 | channel self-test | 14 of 14 checks | `make test-chan` |
 | mutants, deliberate test bugs applied to copies | 30 rows: 22 killed, 4 proved equivalent (M17, M18, M23, M30), 2 waived with reasons (M4, M27), 2 open survivors (M21, M22) | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of the design without the noise predictor and pass 2 | 876,660 cells, 118,068 um2, worst setup slack +135.5 ps at the slow corner before placement, 2 h 10 min | the flow of `make synth`, started by hand |
+| synthesis of als_nnp alone | 451,227 cells, 56,027 um2, worst setup slack +530.8 ps at the slow corner before placement (from a 200 ps port budget into a tanh stage register), 54 min; before the adder trees were split 431,580 cells and -2.0 ps | `make synth SYNTH_TOP=als_nnp` |
 | full `.ci/run` on a clean clone with an empty HOME | passes in 12 min 48 s on 8 cores (lint, test, elab, 30 mutants) | `.ci/run` |
 
 The BER tests use the media-noise channel (jitter 0.10, AR 0.5, +2x10^-4) on evaluation seeds 41, 42 and
