@@ -134,7 +134,7 @@
     apb_post(1, REG_CTRL, CTRL_SWAP);
     apb_drain();
     apb_read(REG_CTRL, value);
-    if ((value & CTRL_SWAP) == 0) fail($sformatf("CTRL %08h without SWAP while a swap is pending", value));
+    if ((value & CTRL_SWAP) != 0) fail($sformatf("CTRL %08h reads SWAP, which reads as zero", value));
     apb_read(REG_STATUS, status);
     if ((status & STATUS_SWAP_PENDING) == 0 || ((status >> 2) & 1) != 1)
       fail($sformatf("status %08h in the data field, expected a pending swap with bank 1 active", status));
