@@ -755,7 +755,8 @@ static void capture_test(const bank_t *b)
         }
     als_mdl_apb_write(m, 0x0004, 8);
     idle(m, 1);
-    check((als_mdl_apb_read(m, 0x0004, &err) & 8u) != 0, "capture armed");
+    check((als_mdl_apb_read(m, 0x0008, &err) & 0x100u) != 0 && (als_mdl_apb_read(m, 0x0004, &err) & 8u) == 0,
+          "capture armed, STATUS.CAP_BUSY set and CTRL.CAP_ARM reading zero");
     for (c = 0; c < samples / 2; c++) {
         als_mdl_cycle(m, 1, als_chan_sample(chan, 1, 2 * c), als_chan_sample(chan, 1, 2 * c + 1),
                       als_chan_sample(chan, 2, 2 * c), als_chan_sample(chan, 2, 2 * c + 1), 1);
