@@ -460,20 +460,27 @@ stamp, zero samples, bin 0 and no flags. The first step of a read carries the st
 step carries bin 0 and a zero sample for the track it does not advance.
 
 Known data enters per track as two bits per beat, earlier bit in bit 0, with a first-of-sector flag on the
-beat holding data bit 0. A 64-bit FIFO per track is filled ahead. At a sector's data bit 0 the FIFO head
-must be a first beat, and known bits are then consumed one per data bit, in the order in which the bits
-are decided. The known bit of a data bit is taken when the framing sees its decision. Let ``c`` be the
-intake cycle of the equalized sample that decides the bit (``y1[n]`` for track-1 bit ``n - 5``, and the
-track-2 sample for its bit). Only beats accepted at the known-data port in cycle ``c + 12`` or earlier
-can supply that bit. A beat accepted later counts as absent for it, so the bit is an underrun if the FIFO
-holds nothing else. The known bit and its valid flag then travel unchanged with the step that adds the
-bit.
+beat holding data bit 0. A 64-bit FIFO per track is filled ahead. Each read takes only its own beats. The
+known-data ready is low while the read gate is low, and when a read ends (its last intake cycle reaches the
+known-data stage) both FIFOs are emptied, beats still in the two-cycle intake delay included, and any
+discard in progress is cancelled. The next read's beats are supplied after its gate rises, and the
+preamble detection and sync mark leave time to fill the FIFO before the first data bit.
 
-A sync miss, a truncated sector, a head that is not a first beat, or an empty FIFO when a bit is needed
-(underrun) ends the sector's known bits: the rest of the sector is marked invalid, and beats are discarded
-up to the next first beat. Where the sector's own first beat was never consumed (a sync miss, or an empty
-or non-first head at data bit 0), it is discarded as well. An underrun while known-data LMS is enabled
-sets the sticky underrun bit.
+At a sector's data bit 0 the FIFO head must be a first beat, and known bits are then consumed one per data
+bit, in the order in which the bits are decided. The known bit of a data bit is taken when the framing sees
+its decision. Let ``c`` be the intake cycle of the equalized sample that decides the bit (``y1[n]`` for
+track-1 bit ``n - 5``, and the track-2 sample for its bit). Only beats accepted at the known-data port in
+cycle ``c + 12`` or earlier can supply that bit. A beat accepted later counts as absent for it, so the bit
+is an underrun if the FIFO holds nothing else. The known bit and its valid flag then travel unchanged with
+the step that adds the bit.
+
+A sync miss, a truncated sector, a head that is not a first beat at data bit 0, an empty FIFO when a bit is
+needed (underrun) or a first beat at the head after data bit 0 ends the sector's known bits. The rest of
+the sector is marked invalid, and beats are discarded up to the next first beat. Where the sector's own
+first beat was never consumed (a sync miss, or an empty or non-first head at data bit 0), it is discarded
+as well. A first beat met after data bit 0 belongs to the next sector, so it stays at the head and the
+sector's missing bits count as an underrun. An underrun while known-data LMS is enabled sets the sticky
+underrun bit.
 
 The alignment FIFO (512 x 16 bits) holds the two samples of every issued step until pass 1 has
 delivered that step's LLRs, in order. From there the samples travel with the noise predictor's pipeline.
@@ -722,8 +729,10 @@ Errors, limits and reset
        gate falls, with the sticky overrun bit
    * - sink holds tready low past the output buffer
      - the overflow rule of als_out
-   * - known-data FIFO empty when a bit is needed
+   * - known-data FIFO empty, or its head a first beat, when a bit after data bit 0 is needed
      - the rest of the sector's known bits are invalid, sticky underrun bit
+   * - read gate falls with known-data beats left
+     - the beats are dropped, the next read starts with empty known-data FIFOs
    * - reader sample absent during a read
      - replaced by zero, sticky gap bit
    * - APB access to an unmapped address, a write to a bank in use, a capture read before a capture is done

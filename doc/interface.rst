@@ -139,6 +139,17 @@ its tail and closing steps and up to 95 padding steps are issued at two per cycl
 first step, and they take that long. After a shorter gap the next read starts behind, its beats can turn
 late, and the delay grows from read to read.
 
+Known data
+----------
+
+Known-data beats are taken only during a read. ``kd1_ready_o`` and ``kd2_ready_o`` follow the read gate one cycle
+late, so they are low in every cycle after a cycle with the gate low. A beat accepted in the first cycle
+with the gate low still belongs to the ending read. When the read ends, every beat of it that is still held
+is dropped, so each read must be supplied with its own beats from its first sector's first beat, after its
+gate rises. A beat waiting with ready low must hold while the gate is high and may be withdrawn once the
+gate is low. Each sector is supplied with 18,432 beats, or fewer for a sector that the read cuts short,
+and the first of them carries ``kd1_first_i`` (``kd2_first_i``).
+
 Fixed latency
 -------------
 

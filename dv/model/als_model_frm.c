@@ -49,6 +49,19 @@ static void kd_underrun(als_model_t *m, int t, int64_t c)
     kd_end(&m->track[t]);
 }
 
+/* read end: beats left over from the read are dropped, the next read brings its own */
+static void kd_flush(als_model_t *m)
+{
+    int t;
+
+    for (t = 0; t < 2; t++) {
+        als_queue_clear(&m->track[t].kd);
+        m->track[t].kd_active = 0;
+        m->track[t].discard = 0;
+        m->track[t].drop_first = 0;
+    }
+}
+
 void als_frm_kd_beat(als_model_t *m, int track, int data, int first)
 {
     als_track_t *tr = &m->track[track];
@@ -75,9 +88,12 @@ static void known_bit(als_model_t *m, int t, int flags, int64_t c, int *kb, int 
     kd_settle(tr);
     if (flags & FLAG_FIRST) {
         tr->kd_active = 0;
+        /* the sector's own first beat is late or behind stale beats, so it goes too */
         if (tr->kd.count == 0) {
+            tr->drop_first++;
             kd_underrun(m, t, c);
         } else if (!((als_kd_bit_t *)als_queue_at(&tr->kd, 0))->first) {
+            tr->drop_first++;
             kd_end(tr);
         } else {
             als_queue_pop(&tr->kd, &b);
@@ -86,7 +102,8 @@ static void known_bit(als_model_t *m, int t, int flags, int64_t c, int *kb, int 
             tr->kd_active = 1;
         }
     } else if (tr->kd_active) {
-        if (tr->kd.count == 0) {
+        /* a first beat in mid-sector ends the sector like an empty fifo and stays for the next one */
+        if (tr->kd.count == 0 || ((als_kd_bit_t *)als_queue_at(&tr->kd, 0))->first) {
             kd_underrun(m, t, c);
         } else {
             als_queue_pop(&tr->kd, &b);
@@ -479,8 +496,10 @@ void als_frm_back(als_model_t *m, int64_t c)
 
     /* after an overrun every step is dropped until the read gate falls */
     if (m->overrun) {
-        if (f->last)
+        if (f->last) {
             m->overrun = 0;
+            kd_flush(m);
+        }
         m->fs_of[c & 63][0] = ALS_FS_IDLE;
         m->fs_of[c & 63][1] = ALS_FS_IDLE;
         als_out_drain(m);
@@ -543,6 +562,9 @@ void als_frm_back(als_model_t *m, int64_t c)
     m->read_steps += ns;
     if (ns > 0)
         m->last_real = steps[ns - 1];
+
+    if (f->last)
+        kd_flush(m);
 
     if (closing) {
         long windows = (m->read_steps + ALS_WIN - 1) / ALS_WIN;

@@ -1132,6 +1132,10 @@ static void kd_discard_test(const bank_t *b)
     als_mdl_flush(m);
     while (als_mdl_step_pop(m, &t, &t, &t, &t))
         ;
+
+    /* the read's end dropped every beat it left, so the next read brings its own */
+    for (t = 1; t <= 2; t++)
+        kd_feed(m, chan, t, 1, SECTOR);
     read_samples(m, chan, SECTOR_LEN, (SECTOR_LEN + 300) / 2);
     idle(m, 200);
     als_mdl_flush(m);

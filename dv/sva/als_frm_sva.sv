@@ -16,6 +16,8 @@ module als_frm_sva (
     input logic         kd2_first_i,
     input logic [  6:0] kd1_level,
     input logic [  6:0] kd2_level,
+    input logic         read_gate_i,
+    input logic         kd_end_s3,
     input logic         accept_s2,
     input logic [  2:0] step_num_s2,
     input logic [  9:0] held_q,
@@ -337,16 +339,22 @@ module als_frm_sva (
   a_al1_no_overflow :
   assert property (al1_fill + al1_push <= FIFO_DEPTH);
 
-  // known-data handshakes
+  // known-data handshakes, a waiting beat may be withdrawn once the read gate is low
   a_kd1_hold :
-  assert property (kd1_valid_i && !kd1_ready_o |=> kd1_valid_i && $stable(
+  assert property (kd1_valid_i && !kd1_ready_o |=> !read_gate_i || kd1_valid_i && $stable(
       {kd1_data_i, kd1_first_i}
   ));
 
   a_kd2_hold :
-  assert property (kd2_valid_i && !kd2_ready_o |=> kd2_valid_i && $stable(
+  assert property (kd2_valid_i && !kd2_ready_o |=> !read_gate_i || kd2_valid_i && $stable(
       {kd2_data_i, kd2_first_i}
   ));
+
+  a_kd_ready_gate :
+  assert property (!read_gate_i |=> !kd1_ready_o && !kd2_ready_o);
+
+  a_kd_flush :
+  assert property (kd_end_s3 |=> kd1_level == 0 && kd2_level == 0);
 
   a_kd1_level :
   assert property (int'(kd1_level) <= KD_BITS);
@@ -512,6 +520,8 @@ bind als_frm als_frm_sva u_als_frm_sva (
     .kd2_first_i   (kd2_first_i),
     .kd1_level     (u_kd1.level_q),
     .kd2_level     (u_kd2.level_q),
+    .read_gate_i   (read_gate_i),
+    .kd_end_s3     (end_s3_q),
     .accept_s2     (accept_s2),
     .step_num_s2   (step_num_s2),
     .held_q        (held_q),

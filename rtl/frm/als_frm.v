@@ -22,6 +22,8 @@ module als_frm (
 
     input wire itr_lock_i,
 
+    input wire read_gate_i,
+
     input  wire       kd1_valid_i,
     input  wire [1:0] kd1_data_i,
     input  wire       kd1_first_i,
@@ -441,6 +443,16 @@ module als_frm (
   end
 
   // known data, underruns reported only while lms trains on known bits
+  reg end_s3_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_s3_q <= 1'b0;
+    end else begin
+      end_s3_q <= end_s2;
+    end
+  end
+
   wire under1;
   wire under2;
   wire [1:0] kb1_s4;
@@ -453,6 +465,7 @@ module als_frm (
   ) u_kd1 (
       .clk       (clk),
       .rst_n     (rst_n),
+      .gate_i    (read_gate_i),
       .kd_valid_i(kd1_valid_i),
       .kd_data_i (kd1_data_i),
       .kd_first_i(kd1_first_i),
@@ -461,6 +474,7 @@ module als_frm (
       .first_s3_i(first1_s3),
       .miss_s3_i (miss1_s3),
       .trunc_s3_i(trunc1_s3),
+      .end_s3_i  (end_s3_q),
       .kb_s4_o   (kb1_s4),
       .kv_s4_o   (kv1_s4),
       .under_o   (under1)
@@ -471,6 +485,7 @@ module als_frm (
   ) u_kd2 (
       .clk       (clk),
       .rst_n     (rst_n),
+      .gate_i    (read_gate_i),
       .kd_valid_i(kd2_valid_i),
       .kd_data_i (kd2_data_i),
       .kd_first_i(kd2_first_i),
@@ -479,6 +494,7 @@ module als_frm (
       .first_s3_i(first2_s3),
       .miss_s3_i (miss2_s3),
       .trunc_s3_i(trunc2_s3),
+      .end_s3_i  (end_s3_q),
       .kb_s4_o   (kb2_s4),
       .kv_s4_o   (kv2_s4),
       .under_o   (under2)

@@ -4,6 +4,8 @@ module als_frm_kd #(
     input wire clk,
     input wire rst_n,
 
+    input wire gate_i,
+
     input  wire       kd_valid_i,
     input  wire [1:0] kd_data_i,
     input  wire       kd_first_i,
@@ -13,6 +15,7 @@ module als_frm_kd #(
     input wire [LANES-1:0] first_s3_i,
     input wire             miss_s3_i,
     input wire             trunc_s3_i,
+    input wire             end_s3_i,
 
     output reg [LANES-1:0] kb_s4_o,
     output reg [LANES-1:0] kv_s4_o,
@@ -29,7 +32,7 @@ module als_frm_kd #(
   integer i;
   integer u;
 
-  reg alive_q;
+  reg gate_q;
   reg [ALS_KD_FIFO_BITS-1:0] bits_q;
   reg [BEATS-1:0] heads_q;
   reg [BEAT_AW:0] wr_beat_q;
@@ -50,8 +53,10 @@ module als_frm_kd #(
       {{(BIT_AW - 1) {1'b0}}, pipe_vld_q[1], 1'b0};
 
   // fill level in bits, kept as its own counter
+  // Ready follows the read gate one cycle late. A beat taken in the first cycle with the gate low still
+  // belongs to the ending read and is flushed with it.
   reg [BIT_AW:0] level_q;
-  assign kd_ready_o = alive_q && level_q + pipe_bits <= LEVEL_MAX;
+  assign kd_ready_o = gate_q && level_q + pipe_bits <= LEVEL_MAX;
   wire accept = kd_valid_i && kd_ready_o;
   wire push = pipe_vld_q[LAG-1];
   wire [1:0] push_data = pipe_data_q[2*LAG-1-:2];
@@ -97,16 +102,19 @@ module als_frm_kd #(
     for (i = 0; i < LANES; i = i + 1) begin
       if (dat_s3_i[i]) begin
         if (first_s3_i[i]) begin
+          // without its first beat at the head the sector's own beats are dropped when they come
           live = 1'b0;
           discard = 1'b1;
-          skip = 1'b0;
+          skip = 1'b1;
           if (!have[used]) begin
             under = 1'b1;
           end else if (cand_head[used]) begin
             live = 1'b1;
             discard = 1'b0;
+            skip = 1'b0;
           end
-        end else if (live && !have[used]) begin
+        end else if (live && (!have[used] || cand_head[used])) begin
+          // a first beat ends the sector early and is kept for the next sector
           under = 1'b1;
           live = 1'b0;
           discard = 1'b1;
@@ -144,11 +152,16 @@ module als_frm_kd #(
       discard = 1'b1;
       skip = 1'b0;
     end
+    if (end_s3_i) begin
+      live = 1'b0;
+      discard = 1'b0;
+      skip = 1'b0;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive_q <= 1'b0;
+      gate_q <= 1'b0;
       pipe_vld_q <= {LAG{1'b0}};
       pipe_data_q <= {2 * LAG{1'b0}};
       pipe_first_q <= {LAG{1'b0}};
@@ -164,7 +177,7 @@ module als_frm_kd #(
       kv_s4_o <= {LANES{1'b0}};
       under_o <= 1'b0;
     end else begin
-      alive_q <= 1'b1;
+      gate_q <= gate_i;
       pipe_vld_q <= {pipe_vld_q[LAG-2:0], accept};
       pipe_data_q <= {pipe_data_q[2*LAG-3:0], kd_data_i};
       pipe_first_q <= {pipe_first_q[LAG-2:0], kd_first_i};
@@ -174,7 +187,15 @@ module als_frm_kd #(
         wr_beat_q <= wr_beat_q + 1'b1;
       end
       rd_bit_q <= rd_next[taken];
-      level_q <= level_next[taken];
+      level_q  <= level_next[taken];
+
+      // read end, every beat of the read is dropped
+      if (end_s3_i) begin
+        pipe_vld_q <= {LAG{1'b0}};
+        wr_beat_q <= {(BEAT_AW + 1) {1'b0}};
+        rd_bit_q <= {(BIT_AW + 1) {1'b0}};
+        level_q <= {(BIT_AW + 1) {1'b0}};
+      end
       live_q <= live;
       discard_q <= discard;
       skip_q <= skip;

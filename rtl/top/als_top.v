@@ -344,6 +344,7 @@ module als_top (
       .csr_tgt0_i    (csr_tgt0),
       .csr_tgt1_i    (csr_tgt1),
       .itr_lock_i    (itr_lock),
+      .read_gate_i   (read_gate_i),
       .kd1_valid_i   (kd1_valid_i),
       .kd1_data_i    (kd1_data_i),
       .kd1_first_i   (kd1_first_i),

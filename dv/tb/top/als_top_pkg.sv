@@ -182,6 +182,7 @@ package als_top_pkg;
   typedef struct {
     int data;
     bit first;
+    int read;
   } kd_beat_t;
 
   class kd_source;
@@ -195,14 +196,20 @@ package als_top_pkg;
       gen = new(seed);
     endfunction
 
-    function void add_sector(chandle chan, int track, int first_bit, int count);
+    function void add_sector(chandle chan, int track, int first_bit, int count, int read);
       for (int n = 0; n < count; n += 2) begin
         kd_beat_t beat;
         beat.data = als_chan_bit(chan, track, first_bit + n) |
             (als_chan_bit(chan, track, first_bit + n + 1) << 1);
         beat.first = n == 0;
+        beat.read = read;
         beats.push_back(beat);
       end
+    endfunction
+
+    // the block drops every beat of a read when its gate falls, so the source does as well
+    function void drop_read(int read);
+      while (beats.size() != 0 && beats[0].read <= read) void'(beats.pop_front());
     endfunction
 
     function void skip_to_first();

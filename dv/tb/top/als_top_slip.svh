@@ -135,10 +135,10 @@
           };
           if (track == 1) begin
             written1.sectors.push_back(expected);
-            kd1.add_sector(chan, 1, expected.first_bit, SECTOR_DATA_BITS);
+            kd1.add_sector(chan, 1, expected.first_bit, SECTOR_DATA_BITS, reads_planned);
           end else begin
             written2.sectors.push_back(expected);
-            kd2.add_sector(chan, 2, expected.first_bit, SECTOR_DATA_BITS);
+            kd2.add_sector(chan, 2, expected.first_bit, SECTOR_DATA_BITS, reads_planned);
           end
           pass1.firsts[track-1].push_back(expected.first_bit);
           next[track-1] += preamble[track-1] + longint'(SYNC_BITS) + longint'(SECTOR_DATA_BITS);

@@ -542,6 +542,8 @@ module als_top_tb;
   task automatic drive_cycle();
     longint index = 0;
     bit gate = 0;
+    int ended = -1;
+    bit read_closed = 0;
 
     adc_valid_now = 0;
     gate = 0;
@@ -556,6 +558,7 @@ module als_top_tb;
           r2_now[lane] = als_chan_sample(chan, 2, index + longint'(lane));
         end
       while (windows.size() != 0 && index >= windows[0].stop) begin
+        ended = windows[0].read;
         void'(windows.pop_front());
         last_read_end_cycle = cycle;
       end
@@ -566,6 +569,7 @@ module als_top_tb;
       end
     end
     regs_drive_adjust(gate);
+    if (ended >= 0 && gate_now && !gate) read_closed = 1;
     gate_now = gate;
     adc_valid_i <= adc_valid_now;
     adc_r1_i <= {r1_now[1][6:0], r1_now[0][6:0]};
@@ -602,14 +606,20 @@ module als_top_tb;
     end
 
     // known data
-    if (!(kd1_valid_i && kd1_ready_o !== 1'b1) || cycle < 0) begin
-      bit offer = kd1.offer(cycle);
+    // At a gate fall the rest of the read's beats are dropped and a waiting beat is withdrawn, because the
+    // block flushes the read's beats and takes none while the gate is low.
+    if (read_closed) begin
+      kd1.drop_read(ended);
+      kd2.drop_read(ended);
+    end
+    if (read_closed || !(kd1_valid_i && kd1_ready_o !== 1'b1) || cycle < 0) begin
+      bit offer = !read_closed && kd1.offer(cycle);
       kd1_valid_i <= offer;
       kd1_data_i  <= offer ? 2'(kd1.beats[0].data) : 2'(gen.next());
       kd1_first_i <= offer ? kd1.beats[0].first : 1'b0;
     end
-    if (!(kd2_valid_i && kd2_ready_o !== 1'b1) || cycle < 0) begin
-      bit offer = kd2.offer(cycle);
+    if (read_closed || !(kd2_valid_i && kd2_ready_o !== 1'b1) || cycle < 0) begin
+      bit offer = !read_closed && kd2.offer(cycle);
       kd2_valid_i <= offer;
       kd2_data_i  <= offer ? 2'(kd2.beats[0].data) : 2'(gen.next());
       kd2_first_i <= offer ? kd2.beats[0].first : 1'b0;
@@ -733,10 +743,12 @@ module als_top_tb;
       planned.push_back(expected1);
       kd1.add_sector(
           chan, 1, first,
-          expected1.count + 64 > SECTOR_DATA_BITS ? SECTOR_DATA_BITS : expected1.count + 64);
+          expected1.count + 64 > SECTOR_DATA_BITS ? SECTOR_DATA_BITS : expected1.count + 64,
+          reads_planned);
       kd2.add_sector(
           chan, 2, first,
-          expected2.count + 64 > SECTOR_DATA_BITS ? SECTOR_DATA_BITS : expected2.count + 64);
+          expected2.count + 64 > SECTOR_DATA_BITS ? SECTOR_DATA_BITS : expected2.count + 64,
+          reads_planned);
     end
     reads_planned++;
   endtask
@@ -813,10 +825,10 @@ module als_top_tb;
           };
           if (track == 1) begin
             written1.sectors.push_back(expected);
-            kd1.add_sector(chan, 1, expected.first_bit, SECTOR_DATA_BITS);
+            kd1.add_sector(chan, 1, expected.first_bit, SECTOR_DATA_BITS, reads_planned);
           end else begin
             written2.sectors.push_back(expected);
-            kd2.add_sector(chan, 2, expected.first_bit, SECTOR_DATA_BITS);
+            kd2.add_sector(chan, 2, expected.first_bit, SECTOR_DATA_BITS, reads_planned);
           end
           next[track-1] += preamble[track-1] + longint'(SYNC_BITS) + longint'(SECTOR_DATA_BITS);
         end
@@ -1359,6 +1371,7 @@ module als_top_tb;
         bit known;
         regs_configure(known);
         if (!known) slip_configure(known);
+        if (!known) kd_configure(known);
         if (!known) begin
           fail($sformatf("unknown test %s", test_name));
           conclude(0);
@@ -1853,6 +1866,7 @@ module als_top_tb;
 
   `include "als_top_regs.svh"
   `include "als_top_slip.svh"
+  `include "als_top_kd.svh"
 
   initial begin
     static int unsigned value = 0;
@@ -1923,6 +1937,7 @@ module als_top_tb;
     if (ctrl_mode != 0) check_lms_bank();
     if (test_name == "lms_kd_miss") check_kd_miss();
     if (test_name == "kd_underrun") check_kd_underrun();
+    kd_conclude();
     if (test_name == "regs") begin
       check_clears();
       note = $sformatf("%s, %0d partial writes refused", note, partial_writes);
