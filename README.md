@@ -90,6 +90,7 @@ timing-error word and pass-1 step with the bit-exact model.
 | back-to-back reads at the limit | two reads of 16 full sectors and one of one sector at +5x10^-4, each after the minimum read-gate gap, 608,256 beats per track, 617 track-2 slips, 0 bit errors, track 1 at 590 on every beat, track 2 at 590 to 600, no late or overrun bit | `make test-slip` (`reads_limit_gap`, 159 s) |
 | a read past the limit | one read of 28 full sectors at +5x10^-4, then one sector: 144,761 track-1 beats late by up to 75 cycles, the step FIFO overruns in the 27th sector of both tracks, which ends truncated with tlast on the last bit of the overrunning cycle, the rest of the read is dropped and the next read is delivered whole; every beat, tlast and departure cycle and every pass-1 step equal the model's, every delivered bit equals the written bit, sticky TRUNC1, TRUNC2, LATE1, LATE2 and OVERRUN as in the model | `make test-slip` (`read_past_limit`, 122 s) |
 | late beats past the limit | one read of 24 full sectors at +5x10^-4, then one sector: 100,281 track-1 beats late by up to 51 cycles, every beat of both tracks at the model's departure cycle, 0 bit errors, sticky LATE1 and LATE2 and no other bit | `make test-slip` (`read_late`, 132 s) |
+| known data across reads | a read given the beats of sectors 0 and 1 and aborted 8 bits before the end of sector 0, then a read of a later sector with its own beats, known-data LMS, default noise at +2x10^-4: every received bit of both sectors carries its written known bit, no underrun bit | `make test-top` (`kd_retry`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
 | bank swaps between back-to-back sectors at -5x10^-4 | both swaps land between the data fields of both tracks, no sector mixes banks; with banks that also differ in FIR taps and perceptron weights, 32 writes to the draining bank refused with no effect | `make test-top` (`swap_skew`, `swap_weights`) |
 | sticky bits and counters | SAT1, SAT2, GAP, MISS1, MISS2, TRUNC1, TRUNC2, UNDER1, UNDER2, LOCKLOSS, LATE1 and LATE2 set by their events and each cleared alone by W1C, SAT1 kept by a W1C while its event recurs; SATCNT and MISSCNT stop at 65,535, and every counter clears alone on any write | `make test-top` (`sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`) |
