@@ -39,7 +39,7 @@ Proofs
        tdata, tkeep and tlast held while tready is low, at most the buffer plus three beats held, a beat
        dropped only with a full buffer or after a held sector end before the next kept first beat
    * - als_csr_bank
-     - ``als_csr`` at full size, APB requester holding each access to PREADY
+     - ``als_csr`` at full size, APB requester holding each access, PENABLE included, to PREADY
      - an APB write accepted, a coefficient write or a change of a target, shift or the first or last
        perceptron byte only in a free bank, one bank draining at most
 
@@ -73,9 +73,10 @@ at a time, 307 s in all.
      - proved
      - 145 s
    * - als_csr_bank
-     - fails in 6 cycles: a swap applied in the first cycle of an APB write to the free bank lets the
-       write land in the bank it has just activated, against the swap rule of the architecture manual
-     - 162 s
+     - proved (21 s when run alone); before the swap waited through both access cycles it failed in 6
+       cycles, because a swap applied in the first access cycle of a write to the free bank let the write
+       land in the bank it had just activated
+     - 162 s for the failing run
 
 The step buffer of als_det, the window of als_nnp and the progress of a due beat through als_out have no
 proof yet.
