@@ -279,9 +279,12 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - A read aborted in the last 64 data bits of sector ``s`` leaves the first beat of ``s + 1`` at the
        head of the known-data FIFO, and a retry of ``s`` trains on the bits of ``s + 1`` with valid flags set.
      - serious
-     - open unless stated otherwise in the README; the known-data FIFOs must be emptied at a read's end and
-       kd ready held low while the read gate is low
-     - none
+     - kd ready is low while the read gate is low, both known-data FIFOs and their intake pipe are emptied
+       when a read ends, and a first beat met after data bit 0 ends that sector's known bits as an
+       underrun and waits for the next sector.
+     - ``kd_retry`` top-level test (a read aborted 8 bits before a sector's end, the sector retried, every
+       known bit valid and right; on the design before the fix 2,038 of 3,995 track-1 known bits were
+       wrong); ``a_kd_ready_gate`` and ``a_kd_flush`` in the framing checker
    * - C7
      - The overrun text ended open sectors as truncated, but the error table set the truncation bit only
        when the read gate falls inside a sector.
