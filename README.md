@@ -104,7 +104,7 @@ bits with the written ones.
 | coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,199 of 1,213 (98.8%), branches 797 of 802 (99.4%), against 90%; 54 of 56 cover points hit, 2 listed as known misses | `make coverage` |
 | mutants, deliberate test bugs applied to copies | 34 rows: 24 killed, 7 proved equivalent (M17, M18, M21, M23, M30, M33, M35), 2 waived with reasons (M4, M27), 1 open survivor (M22) | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of als_nnp alone | 451,227 cells, 56,027 um2, worst setup slack +530.8 ps at the slow corner before placement (ports of a unit top at 200 ps), 54 min; before the adder trees were split 431,580 cells and -2.0 ps | `make synth SYNTH_TOP=als_nnp` |
-| synthesis of the block before the noise predictor and pass 2 existed | 876,660 cells, 118,068 um2, worst setup slack +135.5 ps at the slow corner before placement (u_det1 +253.6 ps on the ACS metric path, u_eq +262.1 ps on the LMS update), 2 h 10 min | the flow of `make synth`, started by hand |
+| synthesis of the full block with both passes and the noise predictor, before the capture SRAM and the split of the predictor's adder trees | 1,918,299 cells, 254,341 um2, worst setup slack +73.7 ps at the slow corner before placement, no negative slack; worst per unit: u_nnp +73.7 ps (product to adder-tree register), u_det2 +82.2 ps and u_det1 +87.2 ps (branch metric to ACS), u_eq +90.9 ps (LMS update), u_itr +109.8 ps (phase register), u_out +115.8 ps, u_frm +270.4 ps; 3 h 41 min on one core, 13.2 GB peak memory | `make synth` |
 | full `.ci/run` on a clean clone with an empty HOME | passes in 16 min 16 s on 8 cores: lint, test, elab, formal (4 of 4 proved), 34 mutant rows (24 killed, 7 proved equivalent, 2 waived, 1 known survivor) and coverage | `.ci/run` |
 
 The lock tests read the loop's phase register once per cycle, check that it equals the model's phase, and
@@ -147,9 +147,9 @@ separately trained float network.
   miss is still being cleared when the next sector's data bit 0 finds no first beat, the RTL drops one
   first beat and the model two. No test reaches this. The testbench's known-data driver drops its beats
   only at the gate fall of a planned read, not after the forced-gate bursts of `sat_counts` and `sat_deep`.
-- Synthesis: a full-design run of `make synth` with the noise predictor and pass 2, on the design as it
-  stood before the predictor's adder trees were split, was still in ABC mapping after 3 hours and gave no
-  figures before this was written, so the block has no synthesis figure that includes both. The
+- Synthesis: the full-design figures come from `make synth` on the design as it stood before the
+  capture SRAM, the per-read known data and the split of the predictor's adder trees; the block has not
+  been synthesized again since. The
   noise predictor was timed on its own, where the ports of a unit top get 200 ps instead of the block's
   520 ps; with 520 ps its worst paths from weight and shift ports would lose about 320 ps of their margin.
   als_det and als_eq were timed only in the earlier run. The APB address path into the capture macros, no
