@@ -5,6 +5,8 @@ RTL_F := rtl/als.f
 SVA_F := dv/sva/sva.f
 VERILATOR ?= verilator
 VFLAGS := -O2
+# verilator build jobs, 0 for every core
+VJOBS ?= 0
 export BUILD VERILATOR
 
 .PHONY: all ci lint elab test mutants mutants-ci mutant-proofs clean synth coverage

@@ -7,7 +7,7 @@ DET_TESTS := dv/tb/det/det_tests.txt
 DET_MODEL_C := $(filter-out dv/model/test_% dv/model/run_% dv/model/%_test.c,$(wildcard dv/model/*.c))
 DET_MODEL_O := $(patsubst dv/model/%.c,$(DET_BUILD)/model/%.o,$(DET_MODEL_C))
 DET_BIN := $(DET_BUILD)/obj/Vals_det_tb
-DET_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -O2 -j 0 \
+DET_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -O2 -j $(VJOBS) \
 	--top-module als_det_tb -Idv/model -CFLAGS -O2 -LDFLAGS -lm
 
 .PHONY: test-det

@@ -3,7 +3,7 @@ ITR_TB_SRC := dv/tb/itr/als_itr_tb.sv
 ITR_MODEL_C := dv/model/als_model_itr.c
 ITR_MODEL_O := $(patsubst dv/model/%.c,$(ITR_BUILD)/model/%.o,$(ITR_MODEL_C))
 ITR_BIN := $(ITR_BUILD)/obj/Vals_itr_tb
-ITR_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -O2 -j 0 \
+ITR_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -O2 -j $(VJOBS) \
 	--top-module als_itr_tb -Irtl/include -Idv/model -CFLAGS -O2
 
 .PHONY: test-itr

@@ -7,7 +7,7 @@ NNP_CHECK := $(NNP_BUILD)/als_nnp_model_test
 NNP_BIN := $(NNP_BUILD)/obj/Vals_nnp_tb
 NNP_RTL_F := rtl/nnp/nnp.f
 NNP_SVA := dv/sva/als_nnp_sva.sv
-NNP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -O2 -j 0 --output-split 4000 --output-split-cfuncs 500 \
+NNP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -O2 -j $(VJOBS) --output-split 4000 --output-split-cfuncs 500 \
 	--top-module als_nnp_tb -Irtl/include -CFLAGS -O2 -LDFLAGS -lm
 
 .PHONY: test-nnp test-nnp-model

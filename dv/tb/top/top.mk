@@ -7,7 +7,7 @@ TOP_MODEL_O := $(patsubst dv/model/%.c,$(TOP_BUILD)/model/%.o,$(TOP_MODEL_C))
 TOP_TB_C := $(wildcard dv/tb/top/*.c)
 TOP_TB_O := $(patsubst dv/tb/top/%.c,$(TOP_BUILD)/tb/%.o,$(TOP_TB_C))
 TOP_BIN := $(TOP_BUILD)/obj/Vals_top_tb
-TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -O2 -j 0 --output-split 4000 \
+TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -O2 -j $(VJOBS) --output-split 4000 \
 	--output-split-cfuncs 500 --top-module als_top_tb -Idv/model -Idv/tb/top -CFLAGS -O1 -LDFLAGS -lm
 
 .PHONY: test-top test-top-one ber
