@@ -136,6 +136,24 @@ void als_chan_write_bit(void *chan, int track, int bit) {
   tr->bits[tr->count++] = (signed char)(bit & 1);
 }
 
+static int next_below(uint64_t *state, int limit) {
+  *state = mix64(*state);
+  return (int)((*state >> 33) % (uint64_t)limit);
+}
+
+/* a run at the field's end is cut short */
+static void write_long_runs(struct chan *c, int track, int data_bits) {
+  uint64_t *state = &c->track[track - 1].data_state;
+  int written = 0;
+  while (written < data_bits) {
+    int burst = 4 + next_below(state, 13);
+    int run = 200 + next_below(state, 201);
+    int value = next_data_bit(state);
+    for (; burst > 0 && written < data_bits; burst--, written++) als_chan_write_bit(c, track, next_data_bit(state));
+    for (; run > 0 && written < data_bits; run--, written++) als_chan_write_bit(c, track, value);
+  }
+}
+
 void als_chan_write_sector(void *chan, int track, int preamble_bits, unsigned sync_mark, int data_bits,
                            int data_seed_or_pattern) {
   struct chan *c = chan;
@@ -149,6 +167,10 @@ void als_chan_write_sector(void *chan, int track, int preamble_bits, unsigned sy
 
   state = mix64(((uint64_t)(unsigned)data_seed_or_pattern << 8) ^ (uint64_t)track ^ 0x5eed0000ULL);
   source = data_seed_or_pattern == ALS_CHAN_RANDOM ? &c->track[track - 1].data_state : &state;
+  if (data_seed_or_pattern == ALS_CHAN_LONG_RUNS) {
+    write_long_runs(c, track, data_bits);
+    return;
+  }
   for (i = 0; i < data_bits; i++) {
     int bit;
     if (data_seed_or_pattern == ALS_CHAN_ALL_TRANSITION)

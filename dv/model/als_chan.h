@@ -9,6 +9,8 @@ extern "C" {
 #define ALS_CHAN_RANDOM (-1)
 #define ALS_CHAN_ALL_TRANSITION (-2)
 #define ALS_CHAN_ALL_ONES (-3)
+/* runs of 200 to 400 equal bits, each after a burst of 4 to 16 random bits, from the track's own stream */
+#define ALS_CHAN_LONG_RUNS (-4)
 
 /* channel handle */
 void *als_chan_create(int seed);

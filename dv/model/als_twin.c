@@ -221,7 +221,8 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
                       struct als_twin_read *rd, struct front *fe) {
   long cycles = (n + 1) / 2;
   double *error = calloc((size_t)cycles + 1, sizeof(double));
-  double tau = 0.5, integrator = 0.0;
+  double tau = cfg->true_phase ? cfg->tau0 : 0.5, integrator = 0.0;
+  double slip2_at = cfg->true_phase ? 1.0 : 9.0 / 8.0, slip1_at = cfg->true_phase ? 0.0 : -1.0 / 8.0;
   long c, k, i;
 
   memset(fe, 0, sizeof(*fe));
@@ -254,6 +255,7 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
     integrator += (ldexp(ea, cfg->acq_ki) + ldexp(et, cfg->trk_ki)) * TAU_UNIT;
     if (integrator > INTEGRATOR_LIMIT) integrator = INTEGRATOR_LIMIT;
     if (integrator < -INTEGRATOR_LIMIT) integrator = -INTEGRATOR_LIMIT;
+    if (cfg->true_phase) word = cfg->word;
 
     fe->acq_error = 0.0;
     fe->trk_error = 0.0;
@@ -261,11 +263,11 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
       k = 2 * c + lane;
       if (k >= n) break;
       rd->tau[k] = tau;
-      if (tau >= 9.0 / 8.0) {
+      if (tau >= slip2_at) {
         emit(fe, ALS_TWIN_SLIP2, k, tau);
         tau = tau - 1.0 + word;
       }
-      if (tau < -1.0 / 8.0) {
+      if (tau < slip1_at) {
         fe->list[fe->count].type = ALS_TWIN_SLIP1;
         fe->list[fe->count].k = k;
         fe->list[fe->count].j = fe->r1.count;
@@ -478,6 +480,9 @@ struct chan_read {
   void *chan;
   long start;
   long shift2;
+  long map_first[2], map_bits[2];
+  signed char *map[2][2];
+  double *map_phase[2];
 };
 
 static long index1(const struct chan_read *r, const struct als_twin_step *st) {
@@ -506,7 +511,7 @@ static void align_track2(struct chan_read *r) {
   }
 }
 
-void *als_twin_chan_run(void *chan, int start, int stop, const char *bank_path, const char *nn_path) {
+static void *chan_run(void *chan, int start, int stop, const char *bank_path, const char *nn_path, int true_phase) {
   struct chan_read *r = calloc(1, sizeof(*r));
   long n = stop - start, k;
   double *x1 = malloc((size_t)n * sizeof(double)), *x2 = malloc((size_t)n * sizeof(double));
@@ -521,6 +526,11 @@ void *als_twin_chan_run(void *chan, int start, int stop, const char *bank_path, 
   r->cfg.step_lag = EQ_DELAY;
   r->chan = chan;
   r->start = start;
+  if (true_phase) {
+    r->cfg.true_phase = 1;
+    r->cfg.tau0 = als_chan_true_tau(chan, start);
+    r->cfg.word = als_chan_get(chan, "t2_offset");
+  }
   for (k = 0; k < n; k++) {
     x1[k] = als_chan_sample(chan, 1, start + k);
     x2[k] = als_chan_sample(chan, 2, start + k);
@@ -528,8 +538,21 @@ void *als_twin_chan_run(void *chan, int start, int stop, const char *bank_path, 
   r->rd = als_twin_run(&r->cfg, x1, x2, n);
   free(x1);
   free(x2);
-  align_track2(r);
+  if (true_phase) {
+    double phase = als_chan_get(chan, "t2_phase"), period = 1.0 - als_chan_get(chan, "t2_offset");
+    r->shift2 = lround(((double)start - r->cfg.tau0 - phase) / period);
+  } else {
+    align_track2(r);
+  }
   return r;
+}
+
+void *als_twin_chan_run(void *chan, int start, int stop, const char *bank_path, const char *nn_path) {
+  return chan_run(chan, start, stop, bank_path, nn_path, 0);
+}
+
+void *als_twin_chan_run_true(void *chan, int start, int stop, const char *bank_path, const char *nn_path) {
+  return chan_run(chan, start, stop, bank_path, nn_path, 1);
 }
 
 int als_twin_chan_errors(void *handle, int track, int pass, int first_bit, int bits, int *errors) {
@@ -554,9 +577,61 @@ int als_twin_chan_errors(void *handle, int track, int pass, int first_bit, int b
   return count;
 }
 
+/* decisions of both passes and the phase of every written bit of a track that the read decides */
+static void build_map(struct chan_read *r, int track) {
+  long i, lo = -1, hi = -1;
+  int t = track - 1;
+  for (i = 0; i < r->rd->step_count; i++) {
+    const struct als_twin_step *st = &r->rd->steps[i];
+    long index;
+    if (st->type == (track == 1 ? ALS_TWIN_SLIP2 : ALS_TWIN_SLIP1)) continue;
+    index = track == 1 ? index1(r, st) : index2(r, st, r->shift2);
+    if (lo < 0 || index < lo) lo = index;
+    if (index > hi) hi = index;
+  }
+  r->map_first[t] = lo;
+  r->map_bits[t] = lo < 0 ? 0 : hi - lo + 1;
+  r->map[t][0] = malloc((size_t)r->map_bits[t] + 1);
+  r->map[t][1] = malloc((size_t)r->map_bits[t] + 1);
+  r->map_phase[t] = calloc((size_t)r->map_bits[t] + 1, sizeof(double));
+  memset(r->map[t][0], -1, (size_t)r->map_bits[t] + 1);
+  memset(r->map[t][1], -1, (size_t)r->map_bits[t] + 1);
+  for (i = 0; i < r->rd->step_count; i++) {
+    const struct als_twin_step *st = &r->rd->steps[i];
+    long index;
+    if (st->type == (track == 1 ? ALS_TWIN_SLIP2 : ALS_TWIN_SLIP1)) continue;
+    index = (track == 1 ? index1(r, st) : index2(r, st, r->shift2)) - lo;
+    r->map[t][0][index] = (track == 1 ? st->llr1 : st->llr2) > 0;
+    r->map[t][1][index] = r->cfg.nn.loaded ? (track == 1 ? st->pass2_llr1 : st->pass2_llr2) > 0 : -1;
+    r->map_phase[t][index] = st->tau - floor(st->tau);
+  }
+}
+
+int als_twin_chan_bit(void *handle, int track, int pass, int index) {
+  struct chan_read *r = handle;
+  int t = track - 1;
+  if (!r || track < 1 || track > 2 || pass < 1 || pass > 2) return -1;
+  if (!r->map[t][0]) build_map(r, track);
+  if (index < r->map_first[t] || index >= r->map_first[t] + r->map_bits[t]) return -1;
+  return r->map[t][pass - 1][index - r->map_first[t]];
+}
+
+double als_twin_chan_bit_phase(void *handle, int track, int index) {
+  struct chan_read *r = handle;
+  int t = track - 1;
+  if (als_twin_chan_bit(handle, track, 1, index) < 0) return -1.0;
+  return r->map_phase[t][index - r->map_first[t]];
+}
+
 void als_twin_chan_free(void *handle) {
   struct chan_read *r = handle;
+  int t;
   if (!r) return;
+  for (t = 0; t < 2; t++) {
+    free(r->map[t][0]);
+    free(r->map[t][1]);
+    free(r->map_phase[t]);
+  }
   als_twin_free(r->rd);
   free(r);
 }

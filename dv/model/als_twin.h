@@ -38,6 +38,10 @@ struct als_twin_config {
   int ted_target;
   int loop_only;
   int step_lag;
+  /* true_phase replaces the loop by the channel's phase: tau starts at tau0, moves by word per bit and
+     wraps at 0 and 1 */
+  int true_phase;
+  double tau0, word;
   struct als_twin_nn nn;
 };
 
@@ -81,6 +85,12 @@ void als_twin_free(struct als_twin_read *read);
 void *als_twin_chan_run(void *chan, int start, int stop, const char *bank_path, const char *nn_path);
 int als_twin_chan_errors(void *handle, int track, int pass, int first_bit, int bits, int *errors);
 void als_twin_chan_free(void *handle);
+
+/* the same read with the loop replaced by the channel's true phase, track 2 numbered from that phase */
+void *als_twin_chan_run_true(void *chan, int start, int stop, const char *bank_path, const char *nn_path);
+/* the decision of pass 1 or 2 on one written bit (-1 outside the read), and the relative phase of its step */
+int als_twin_chan_bit(void *handle, int track, int pass, int index);
+double als_twin_chan_bit_phase(void *handle, int track, int index);
 
 #ifdef __cplusplus
 }

@@ -4,7 +4,7 @@ CHAN_CFLAGS := -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Wextra -I$(CHAN_SRC)
 CHAN_LIBS := -lm
 CHAN_MODEL_C := $(wildcard $(CHAN_SRC)/als_model*.c)
 
-.PHONY: test-chan twin-loop twin-ber train-nnp
+.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq lms-alltrans
 
 $(CHAN_BUILD):
 	mkdir -p $@
@@ -37,3 +37,21 @@ twin-ber: $(CHAN_BUILD)/run_twin
 # perceptron bank and float weights in dv/tests/cases, from bit-exact pass-1 steps of the training seeds
 train-nnp: $(CHAN_BUILD)/run_twin
 	python3 dv/scripts/train_nnp.py --build $(BUILD)
+
+# long runs against 1010 (the reads of long_runs_t1 and long_runs_t2): bit-exact model against the twin on the
+# channel's true phase, every bit the twin decides right and the model wrong, and the loop's phase and integrator
+twin-alltrans: $(CHAN_BUILD)/run_twin
+	$(CHAN_BUILD)/run_twin alltrans dv/tests/cases/bank_default.txt dv/tests/cases/nnp_bank.txt \
+	  dv/tests/cases/nnp_float.txt 63:1 64:2 23:0
+
+# the loop integrator's frequency error at the end of every preamble of three-sector reads, on the seeds,
+# offsets and phases of make lock
+LOCK_SEEDS = $(shell awk '$$1 == "lock_pos" { printf " %s:5e-4", $$2 } $$1 == "lock_neg" { printf " %s:-5e-4", $$2 }' \
+  dv/tests/lock_tests.txt)
+
+loop-freq: $(CHAN_BUILD)/run_twin
+	$(CHAN_BUILD)/run_twin loop-freq dv/tests/cases/bank_default.txt 3 $(LOCK_SEEDS)
+
+# known-data lms over two sectors of 1010 (all_transition_lms's channel) and of random data, at zero noise
+lms-alltrans: $(CHAN_BUILD)/run_twin
+	$(CHAN_BUILD)/run_twin lms dv/tests/cases/bank_default.txt dv/tests/cases/nnp_bank.txt 56:0 56:1

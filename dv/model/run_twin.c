@@ -298,8 +298,12 @@ static void media_read_open(struct media_read *rd, int seed, double snr_db, int 
   rd->stop = (media_sector_start(sectors) + 128) & ~1L;
 }
 
+/* loop integrator of the bit-exact model after each intake cycle, when set */
+static int64_t *integrator_trace;
+static long integrator_cycles;
+
 /* the bit-exact model over one read, bank file written into bank 1 and swapped in */
-static void *model_read(struct media_read *rd, const char *bank_path, const char *nn_path) {
+static void *model_read(struct media_read *rd, const char *bank_path, const char *nn_path, unsigned frame) {
   void *m = als_mdl_create();
   const char *paths[2] = {bank_path, nn_path};
   char line[256];
@@ -318,13 +322,14 @@ static void *model_read(struct media_read *rd, const char *bank_path, const char
   }
   als_mdl_apb_write(m, 0x0004, 4);
   als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
-  als_mdl_apb_write(m, 0x0014, MEDIA_FRAME);
+  if (frame) als_mdl_apb_write(m, 0x0014, frame);
   for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
   for (c = 0; c < cycles; c++) {
     long k = 2 * c;
     int gate = k >= rd->start && k < rd->stop;
     als_mdl_cycle(m, 1, als_chan_sample(rd->chan, 1, k), als_chan_sample(rd->chan, 1, k + 1),
                   als_chan_sample(rd->chan, 2, k), als_chan_sample(rd->chan, 2, k + 1), gate);
+    if (integrator_trace && c < integrator_cycles) integrator_trace[c] = ((als_model_t *)m)->itr.loop.integ;
   }
   als_mdl_flush(m);
   return m;
@@ -415,7 +420,7 @@ static int run_dump(int argc, char **argv) {
       long mismatches = 0, steps;
       void *m;
       media_read_open(&rd, atoi(argv[a]), snrs[i], 2);
-      m = model_read(&rd, argv[0], NULL);
+      m = model_read(&rd, argv[0], NULL, MEDIA_FRAME);
       steps = dump_read(out, &rd, m, &mismatches);
       printf("seed %s snr %.0f: %ld steps, %ld data-flag mismatches\n", argv[a], snrs[i], steps, mismatches);
       fflush(stdout);
@@ -481,7 +486,7 @@ static int run_media_ber(int argc, char **argv, const char *nn_bank) {
              (double)errors[t][1] / bits[t], errors[t][0] ? (double)errors[t][1] / errors[t][0] : 0.0);
     if (nn_bank) {
       long model_errors_of[2][2] = {{0, 0}, {0, 0}}, model_bits[2][2] = {{0, 0}, {0, 0}};
-      void *m = model_read(&rd, bank, nn_bank);
+      void *m = model_read(&rd, bank, nn_bank, MEDIA_FRAME);
       model_errors(&rd, m, 1, model_errors_of[0], model_bits[0]);
       model_errors(&rd, m, 2, model_errors_of[1], model_bits[1]);
       for (t = 0; t < 2; t++)
@@ -499,6 +504,347 @@ static int run_media_ber(int argc, char **argv, const char *nn_bank) {
   return 0;
 }
 
+/* long runs against 1010, the reads of the top-level tests long_runs_t1 and long_runs_t2: two sectors of each
+   pattern read back to back, then a sector of random data behind a long preamble for the next read; runs
+   track 0 puts 1010 on both tracks, as all_transition does */
+#define RUNS_SECTORS 2
+#define NEXT_PREAMBLE (PREAMBLE + 1024)
+#define PHASE_BINS 20
+#define CASE_LIMIT 40
+
+static void runs_read_open(struct media_read *rd, int seed, int runs_track, double offset) {
+  int s, t;
+  rd->chan = als_chan_create(seed);
+  als_chan_set(rd->chan, "noiseless", 1.0);
+  als_chan_set(rd->chan, "t2_offset", offset);
+  for (s = 0; s < RUNS_SECTORS; s++)
+    for (t = 1; t <= 2; t++)
+      als_chan_write_sector(rd->chan, t, PREAMBLE, SYNC_MARK, SECTOR_BITS,
+                            t == runs_track ? ALS_CHAN_LONG_RUNS : ALS_CHAN_ALL_TRANSITION);
+  for (t = 1; t <= 2; t++) als_chan_write_sector(rd->chan, t, NEXT_PREAMBLE, SYNC_MARK, SECTOR_BITS, ALS_CHAN_RANDOM);
+  rd->sectors = RUNS_SECTORS;
+  rd->start = READ_LEAD;
+  rd->stop = (media_sector_start(RUNS_SECTORS) + 128) & ~1L;
+}
+
+/* decisions of the bit-exact model on the data bits of each sector, pass 1 or 2 */
+static void model_decisions(void *m, int pass, signed char *decision[2][RUNS_SECTORS]) {
+  int sector[2] = {-1, -1}, lo, hi, llr[2], t;
+  long pos[2] = {0, 0};
+  while (pass == 1 ? als_mdl_step1_pop(m, &lo, &hi, &llr[0], &llr[1]) : als_mdl_step_pop(m, &lo, &hi, &llr[0], &llr[1])) {
+    unsigned ulo = (unsigned)lo;
+    int type = (int)(ulo & 3u);
+    for (t = 0; t < 2; t++) {
+      int flags = (int)(ulo >> (t ? SR_DAT2 : SR_DAT1)) & 7;
+      if (type == ALS_ST_PAD || type == (t ? ALS_ST_SLIP1 : ALS_ST_SLIP2) || !(flags & 1)) continue;
+      if (flags & 2) {
+        sector[t]++;
+        pos[t] = 0;
+      }
+      if (sector[t] >= 0 && sector[t] < RUNS_SECTORS && pos[t] < SECTOR_BITS) decision[t][sector[t]][pos[t]] = llr[t] > 0;
+      pos[t]++;
+    }
+  }
+}
+
+static double wrap_unit(double v) { return v - floor(v); }
+
+/* The loop's phase against the channel's, both unwrapped over the read so that a whole-bit slip shows,
+   and the integrator's frequency error, at the end of each track-2 preamble and every 4,096 bits */
+#define TRACE_STEP 4096
+
+static void loop_report(const struct media_read *rd, const int *taus, long count, double offset, double *errors) {
+  double model_prev = 0, true_prev = 0, model_turns = 0, true_turns = 0, reference = 0;
+  long k, next_end = 0, data0 = -1;
+  int sector = 0;
+  for (k = 0; k < count; k++) {
+    long index = rd->start + k;
+    double model = (double)taus[k] / 16777216.0, truth = als_chan_true_tau(rd->chan, index), error;
+    long end_bit = media_sector_start(sector) + PREAMBLE - 1;
+    if (k) {
+      if (model - model_prev < -0.5) model_turns += 1;
+      if (model - model_prev > 0.5) model_turns -= 1;
+      if (truth - true_prev < -0.5) true_turns += 1;
+      if (truth - true_prev > 0.5) true_turns -= 1;
+    }
+    model_prev = model;
+    true_prev = truth;
+    error = model + model_turns - truth - true_turns;
+    if (data0 < 0 && index >= (long)ceil(als_chan_t2_instant(rd->chan, HEADER_BITS))) {
+      data0 = k;
+      reference = floor(error + 0.5);
+    }
+    if (data0 >= 0) errors[k] = error - reference;
+    next_end = (long)ceil(als_chan_t2_instant(rd->chan, end_bit));
+    if (index == next_end || (data0 >= 0 && (k - data0) % TRACE_STEP == 0)) {
+      long cycle = index / 2;
+      double frequency = cycle < integrator_cycles ? (double)integrator_trace[cycle] / 16777216.0 - offset : 0;
+      printf("  bit %6ld%s phase error %+.3f bit, integrator error %+.2e bit per bit\n", index,
+             index == next_end ? " (track-2 preamble end)" : "", error - reference, frequency);
+    }
+    if (index == next_end) sector++;
+  }
+}
+
+static int run_alltrans(int argc, char **argv) {
+  const char *bank = argv[0], *nn_bank = argv[1], *nn = argv[2];
+  int a, result = 0;
+  for (a = 3; a < argc; a++) {
+    int seed = 0, runs_track = 0, s, t, pass, b;
+    double offset = 2e-4;
+    struct media_read rd;
+    signed char *model[2][2][RUNS_SECTORS], *twin[2][2][RUNS_SECTORS];
+    double *phase[2][RUNS_SECTORS];
+    int *taus;
+    double *loop_errors;
+    long tau_count = 0, tau_cap = 1 << 17;
+    void *m, *h;
+    int tau_value;
+    if (sscanf(argv[a], "%d:%d:%lf", &seed, &runs_track, &offset) < 2 || runs_track < 0 || runs_track > 2) return 2;
+    runs_read_open(&rd, seed, runs_track, offset);
+    for (pass = 0; pass < 2; pass++)
+      for (t = 0; t < 2; t++)
+        for (s = 0; s < RUNS_SECTORS; s++) {
+          model[pass][t][s] = malloc(SECTOR_BITS);
+          twin[pass][t][s] = malloc(SECTOR_BITS);
+          memset(model[pass][t][s], -1, SECTOR_BITS);
+          if (!pass) phase[t][s] = calloc(SECTOR_BITS, sizeof(double));
+        }
+
+    /* bit-exact model with the loop's phase of every track-1 bit */
+    integrator_cycles = rd.stop / 2 + 400;
+    integrator_trace = calloc((size_t)integrator_cycles, sizeof(int64_t));
+    m = model_read(&rd, bank, nn_bank, 0);
+    taus = malloc((size_t)tau_cap * sizeof(int));
+    while (als_mdl_tau_pop(m, &tau_value)) {
+      if (tau_count == tau_cap) taus = realloc(taus, (size_t)(tau_cap *= 2) * sizeof(int));
+      taus[tau_count++] = tau_value;
+    }
+    model_decisions(m, 1, model[0]);
+    model_decisions(m, 2, model[1]);
+    als_mdl_free(m);
+    loop_errors = calloc((size_t)tau_count + 1, sizeof(double));
+    loop_report(&rd, taus, tau_count, offset, loop_errors);
+    free(integrator_trace);
+    integrator_trace = NULL;
+
+    /* twin with the channel's true phase */
+    h = als_twin_chan_run_true(rd.chan, (int)rd.start, (int)rd.stop, bank, nn);
+    if (!h) return 2;
+    for (pass = 0; pass < 2; pass++)
+      for (t = 0; t < 2; t++)
+        for (s = 0; s < RUNS_SECTORS; s++)
+          for (b = 0; b < SECTOR_BITS; b++) {
+            int index = (int)(media_sector_start(s) + HEADER_BITS) + b;
+            twin[pass][t][s][b] = (signed char)als_twin_chan_bit(h, t + 1, pass + 1, index);
+            if (!pass) phase[t][s][b] = als_twin_chan_bit_phase(h, t + 1, index);
+          }
+    als_twin_chan_free(h);
+
+    for (pass = 0; pass < 2; pass++)
+      for (t = 0; t < 2; t++)
+        for (s = 0; s < RUNS_SECTORS; s++) {
+          long bits = 0, model_wrong = 0, twin_wrong = 0, faults = 0, both = 0, missing = 0, stretch = 0;
+          long hist_bits[PHASE_BINS] = {0}, hist_model[PHASE_BINS] = {0}, hist_twin[PHASE_BINS] = {0};
+          int cases = 0;
+          for (b = 0; b <= SECTOR_BITS; b++) {
+            long index = media_sector_start(s) + HEADER_BITS + b;
+            int written = b < SECTOR_BITS ? als_chan_bit(rd.chan, t + 1, (int)index) : 0;
+            int md = b < SECTOR_BITS ? model[pass][t][s][b] : -1, td = b < SECTOR_BITS ? twin[pass][t][s][b] : -1;
+            double tau = b < SECTOR_BITS ? wrap_unit(phase[t][s][b]) : 0;
+            int bin = (int)(tau * PHASE_BINS), fault = md >= 0 && td >= 0 && md != written && td == written;
+
+            /* stretches of bits that the twin decides right and the model wrong */
+            if (!fault && stretch) {
+              long first = b - stretch, k = (t ? (long)ceil(als_chan_t2_instant(rd.chan, index - stretch)) : index - stretch)
+                                             - rd.start;
+              if (cases++ < CASE_LIMIT)
+                printf("case seed %d runs on track %d pass %d track %d sector %d bits %ld to %ld (%ld) phase %.3f to "
+                       "%.3f, twin right, model wrong, loop phase error %+.3f bit\n",
+                       seed, runs_track, pass + 1, t + 1, s, first, (long)b - 1, stretch,
+                       wrap_unit(phase[t][s][first]), wrap_unit(phase[t][s][b - 1]),
+                       k >= 0 && k < tau_count ? loop_errors[k] : 0.0);
+              stretch = 0;
+            }
+            if (b == SECTOR_BITS) break;
+            if (md < 0 || td < 0) {
+              missing++;
+              continue;
+            }
+            bits++;
+            if (bin >= PHASE_BINS) bin = PHASE_BINS - 1;
+            hist_bits[bin]++;
+            if (md != written) {
+              model_wrong++;
+              hist_model[bin]++;
+            }
+            if (td != written) {
+              twin_wrong++;
+              hist_twin[bin]++;
+            }
+            if (md != written && td != written) both++;
+            if (fault) {
+              faults++;
+              stretch++;
+            }
+          }
+          printf("seed %d runs on track %d offset %+.1e pass %d track %d (%s) sector %d: %ld bits, %ld missing, model "
+                 "%ld wrong, twin %ld wrong, both %ld, twin right and model wrong %ld in %d stretches\n",
+                 seed, runs_track, offset, pass + 1, t + 1, t + 1 == runs_track ? "runs" : "1010", s, bits, missing,
+                 model_wrong, twin_wrong, both, faults, cases);
+          if (t + 1 != runs_track) {
+            printf("  phase     bits  model wrong  twin wrong\n");
+            for (b = 0; b < PHASE_BINS; b++)
+              printf("  %.2f-%.2f %5ld %12ld %11ld\n", (double)b / PHASE_BINS, (double)(b + 1) / PHASE_BINS,
+                     hist_bits[b], hist_model[b], hist_twin[b]);
+          }
+          if (faults || missing) result = 1;
+        }
+    fflush(stdout);
+    for (pass = 0; pass < 2; pass++)
+      for (t = 0; t < 2; t++)
+        for (s = 0; s < RUNS_SECTORS; s++) {
+          free(model[pass][t][s]);
+          free(twin[pass][t][s]);
+          if (!pass) free(phase[t][s]);
+        }
+    free(taus);
+    free(loop_errors);
+    als_chan_free(rd.chan);
+  }
+  return result;
+}
+
+/* phase draw of the lock tests of make lock: the testbench's xorshift generator seeded with 7 seed + 1 */
+static double lock_phase_of(int seed) {
+  uint64_t state = (uint64_t)(7 * (int64_t)seed + 1) * 0x9E3779B97F4A7C15ULL + 0x2545F4914F6CDD1DULL;
+  uint32_t value;
+  if (!state) state = 1;
+  state ^= state >> 12;
+  state ^= state << 25;
+  state ^= state >> 27;
+  value = (uint32_t)((state * 0x2545F4914F6CDD1DULL) >> 32);
+  return (double)(value % 100000u) / 100000.0;
+}
+
+/* The loop integrator's frequency error and the phase error, both against the channel, at the end of every
+   track-2 preamble of a read of full sectors with the default noise, for each seed and offset given */
+static int run_loop_freq(int argc, char **argv) {
+  int sectors = atoi(argv[1]), a, s, t;
+  double worst[2] = {0, 0}, square[2] = {0, 0};
+  long count[2] = {0, 0};
+  if (sectors < 2) return 2;
+  for (a = 2; a < argc; a++) {
+    int seed = 0;
+    double offset = 0, phase;
+    struct media_read rd;
+    void *m;
+    if (sscanf(argv[a], "%d:%lf", &seed, &offset) != 2) return 2;
+    phase = lock_phase_of(seed);
+    rd.chan = als_chan_create(seed);
+    als_chan_set(rd.chan, "t2_offset", offset);
+    als_chan_set(rd.chan, "t2_phase", phase);
+    for (s = 0; s <= sectors; s++)
+      for (t = 1; t <= 2; t++) als_chan_write_sector(rd.chan, t, PREAMBLE, SYNC_MARK, SECTOR_BITS, ALS_CHAN_RANDOM);
+    rd.sectors = sectors;
+    rd.start = READ_LEAD;
+    rd.stop = (media_sector_start(sectors) + 128) & ~1L;
+    integrator_cycles = rd.stop / 2 + 400;
+    integrator_trace = calloc((size_t)integrator_cycles, sizeof(int64_t));
+    m = model_read(&rd, argv[0], NULL, 0);
+    for (s = 0; s < sectors; s++) {
+      long index = (long)ceil(als_chan_t2_instant(rd.chan, media_sector_start(s) + PREAMBLE - 1));
+      double error = (double)integrator_trace[index / 2] / 16777216.0 - offset;
+      int later = s > 0;
+      printf("seed %d offset %+.0e phase %.5f sector %d: preamble end at bit %ld, integrator error %+.3e bit per bit "
+             "(%+.0f units)\n",
+             seed, offset, phase, s, index, error, error * 16777216.0);
+      if (fabs(error) > fabs(worst[later])) worst[later] = error;
+      square[later] += error * error;
+      count[later]++;
+    }
+    fflush(stdout);
+    free(integrator_trace);
+    integrator_trace = NULL;
+    als_mdl_free(m);
+    als_chan_free(rd.chan);
+  }
+  for (t = 0; t < 2; t++)
+    if (count[t])
+      printf("%s sector preambles: %ld, worst integrator error %+.3e bit per bit, rms %.3e bit per bit\n",
+             t ? "later" : "first", count[t], worst[t], sqrt(square[t] / count[t]));
+  return 0;
+}
+
+/* Known-data LMS over two full sectors at zero noise and +2e-4, as all_transition_lms runs it: updates and
+   their nonzero tap deltas, counted as the model queues them; pattern 0 is 1010 on both tracks, 1 random */
+static int run_lms(int argc, char **argv) {
+  int a, s, t;
+  for (a = 2; a < argc; a++) {
+    int seed = 0, random = 0;
+    long c, i, updates = 0, nonzero[4] = {0, 0, 0, 0};
+    int64_t last_effect = -1;
+    struct media_read rd;
+    void *m = als_mdl_create();
+    als_model_t *model = (als_model_t *)m;
+    const char *paths[2] = {argv[0], argv[1]};
+    char line[256];
+    if (sscanf(argv[a], "%d:%d", &seed, &random) != 2) return 2;
+    rd.chan = als_chan_create(seed);
+    als_chan_set(rd.chan, "noiseless", 1.0);
+    als_chan_set(rd.chan, "t2_offset", 2e-4);
+    for (s = 0; s <= 2; s++)
+      for (t = 1; t <= 2; t++)
+        als_chan_write_sector(rd.chan, t, PREAMBLE, SYNC_MARK, SECTOR_BITS, random ? ALS_CHAN_RANDOM : ALS_CHAN_ALL_TRANSITION);
+    rd.start = READ_LEAD;
+    rd.stop = (media_sector_start(2) + 128) & ~1L;
+    for (i = 0; i < 2; i++) {
+      FILE *f = fopen(paths[i], "r");
+      unsigned offset, value;
+      if (!f) return 2;
+      while (fgets(line, sizeof line, f))
+        if (line[0] != '#' && sscanf(line, "%x %x", &offset, &value) == 2) {
+          als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+          als_mdl_apb_write(m, 0x2000 + (int)offset, value);
+        }
+      fclose(f);
+    }
+    als_mdl_apb_write(m, 0x0004, 4);
+    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+    als_mdl_apb_write(m, 0x0004, 3);
+    for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+    for (c = 0; c < rd.stop / 2 + 400; c++) {
+      long k = 2 * c;
+      int gate = k >= rd.start && k < rd.stop;
+      als_mdl_cycle(m, 1, als_chan_sample(rd.chan, 1, k), als_chan_sample(rd.chan, 1, k + 1),
+                    als_chan_sample(rd.chan, 2, k), als_chan_sample(rd.chan, 2, k + 1), gate);
+      /* every known bit of the read is offered at its start */
+      if (k == rd.start + 2)
+        for (s = 0; s < 2; s++)
+          for (t = 1; t <= 2; t++)
+            for (i = 0; i < SECTOR_BITS; i += 2) {
+              long first = media_sector_start(s) + HEADER_BITS + i;
+              als_mdl_kd_beat(m, t, als_chan_bit(rd.chan, t, (int)first) | als_chan_bit(rd.chan, t, (int)first + 1) << 1,
+                              i == 0);
+            }
+      /* updates wait in the queue until their effect cycle, so each is seen once before it applies */
+      for (i = 0; i < model->lms.count; i++) {
+        const als_lms_update_t *u = (const als_lms_update_t *)als_queue_at(&model->lms, i);
+        int tap;
+        if (u->effect <= last_effect) continue;
+        last_effect = u->effect;
+        updates++;
+        for (tap = 0; tap < ALS_COEF_NUM; tap++) nonzero[tap / ALS_TAPS] += u->delta[tap] != 0;
+      }
+    }
+    printf("seed %d %s: %ld lms updates, nonzero tap deltas F11 %ld F21 %ld F12 %ld F22 %ld\n", seed,
+           random ? "random data" : "1010 on both tracks", updates, nonzero[0], nonzero[1], nonzero[2], nonzero[3]);
+    als_mdl_free(m);
+    als_chan_free(rd.chan);
+  }
+  return 0;
+}
+
 int main(int argc, char **argv) {
   struct als_twin_config cfg;
   als_twin_default(&cfg);
@@ -506,12 +852,18 @@ int main(int argc, char **argv) {
     fprintf(stderr, "usage: run_twin loop bank-file | run_twin ber bank-file noiseless|snr-db ... |\n"
                     "       run_twin dump bank-file out-file seed ... |\n"
                     "       run_twin media-ber bank-file nn-file sectors seed:snr-db ... |\n"
-                    "       run_twin media-ber-model nn-bank-file bank-file nn-file sectors seed:snr-db ...\n");
+                    "       run_twin media-ber-model nn-bank-file bank-file nn-file sectors seed:snr-db ... |\n"
+                    "       run_twin alltrans bank-file nn-bank-file nn-file seed:runs-track[:offset] ... |\n"
+                    "       run_twin loop-freq bank-file sectors seed:offset ... |\n"
+                    "       run_twin lms bank-file nn-bank-file seed:random ...\n");
     return 2;
   }
   if (!strcmp(argv[1], "dump")) return run_dump(argc - 2, argv + 2);
   if (!strcmp(argv[1], "media-ber")) return argc < 6 ? 2 : run_media_ber(argc - 2, argv + 2, NULL);
   if (!strcmp(argv[1], "media-ber-model")) return argc < 7 ? 2 : run_media_ber(argc - 3, argv + 3, argv[2]);
+  if (!strcmp(argv[1], "alltrans")) return argc < 6 ? 2 : run_alltrans(argc - 2, argv + 2);
+  if (!strcmp(argv[1], "loop-freq")) return argc < 5 ? 2 : run_loop_freq(argc - 2, argv + 2);
+  if (!strcmp(argv[1], "lms")) return argc < 5 ? 2 : run_lms(argc - 2, argv + 2);
   if (als_twin_load_bank(&cfg, argv[2])) {
     fprintf(stderr, "cannot read bank %s\n", argv[2]);
     return 2;
