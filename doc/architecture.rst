@@ -400,12 +400,26 @@ samples of both readers falls with the relative phase as ``|cos(pi tau)|`` and d
 near ``tau = 1/2``. Because ``z`` and the decisions both alternate, the timing error is exactly zero for
 this pattern at every phase, and no baud-rate detector can get timing from it.
 
+The samples still hold the pattern at every phase but ``tau = 1/2``, at 0.59 of its amplitude at 0.30
+bit. The double-precision twin of the reference model, run on the channel's true phase, decides every
+track-2 bit of two sectors of 1010 right in pass 1 at zero noise and +2x10^-4, against long runs on track 1
+and against 1010 on track 1 (``make twin-alltrans``, 73,728 bits each). No band of relative phase is
+lost for lack of information, so a wrong decision in such a run is a fault of the design.
+
 During such a run ``P`` is zero and ``I`` keeps its value, so the loop coasts at the frequency it had
-when the run began, and slips follow that frequency. Track-2 decisions in an all-transition run are not
-guaranteed. With zero noise at +2x10^-4 the bit-exact model decided wrong about one track-2 bit in three
-among those centred 0.30 to 0.65 bit after a track-1 sample (1,632 of 5,250 in the first 15,000 bits of
-a sector), while all bits outside that band were right. A long run also lets the phase error of the
+when the run began, and slips follow that frequency. The phase error grows by the integrator's frequency
+error every bit. A data field of 36,864 bits of 1010 stays within 1/4 bit of the true phase only when
+``I`` is within 6.8x10^-6 bit per bit (114 units) of the offset as the run begins. Measured at the end of
+every track-2 preamble of three-sector reads on the seeds, offsets and phases of ``make lock`` (``make
+loop-freq``), the error is 2.2x10^-4 RMS and 3.8x10^-4 at worst at the first preamble of a read, and
+6.9x10^-5 RMS and 1.8x10^-4 at worst at the later ones. A long run therefore lets the phase error of the
 coasting loop grow past half a bit, after which the decisions follow the shifted copy of the pattern.
+
+LMS does not adapt on 1010 data at zero noise. With the default MU of 10 an accumulator moves only when
+``e x`` reaches 512 in magnitude, and on this pattern both the errors and the samples are small. Over the
+9,203 known-data updates of two sectors of 1010 on both tracks at +2x10^-4 every tap delta is zero, while
+two sectors of random data on the same channel give 3,566 nonzero deltas of F12 and 2,448 of F22 (``make
+lms-alltrans``).
 
 Framing and steps (als_frm)
 ---------------------------

@@ -102,6 +102,13 @@ Top-level tests
    * - ``config_values``
      - LATENCY, DET, LOOP, PREEQ and LMS written to other legal values and read back before a truncated
        read with decision-directed LMS
+   * - ``long_runs_t1``, ``long_runs_t2``
+     - runs of 200 to 400 equal bits between bursts of 4 to 16 random bits on track 1 (track 2) against
+       1010 on the other track, two full sectors in one read at zero noise and +2x10^-4, then a read of one
+       sector of random data. The runs track and the random sector must be exact in both passes,
+       STATUS.T2_LOCK is polled every 64 cycles and must stay set from each read's first track-2 mark to
+       its gate fall, and every bit of the first read that the double-precision twin on the channel's true
+       phase decides right must be right in the same pass of the design
 
 Coverage
 --------
