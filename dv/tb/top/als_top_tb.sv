@@ -1373,6 +1373,7 @@ module als_top_tb;
         if (!known) slip_configure(known);
         if (!known) configure_more(known);
         if (!known) kd_configure(known);
+        if (!known) configure_alltrans(known);
         if (!known) begin
           fail($sformatf("unknown test %s", test_name));
           conclude(0);
@@ -1872,6 +1873,7 @@ module als_top_tb;
   `include "als_top_slip.svh"
   `include "dv/tb/top/als_top_more.svh"
   `include "als_top_kd.svh"
+  `include "als_top_alltrans.svh"
 
   initial begin
     static int unsigned value = 0;
@@ -1928,6 +1930,7 @@ module als_top_tb;
     if (swap_test) run_swaps();
     regs_during_run();
     run_more();
+    run_alltrans();
     if (reset_read >= 0) begin
       reset_at = cycle_of_index((windows[0].start + windows[0].stop) / 2) + LATENCY;
       while (cycle < reset_at) @(posedge clk);
@@ -1952,6 +1955,7 @@ module als_top_tb;
     if (test_name == "sat_counts" || test_name == "sat_deep") check_sat_clears();
     regs_final_checks();
     check_more();
+    check_alltrans();
     conclude(1);
   end
 
