@@ -531,7 +531,8 @@ static void runs_read_open(struct media_read *rd, int seed, int runs_track, doub
 static void model_decisions(void *m, int pass, signed char *decision[2][RUNS_SECTORS]) {
   int sector[2] = {-1, -1}, lo, hi, llr[2], t;
   long pos[2] = {0, 0};
-  while (pass == 1 ? als_mdl_step1_pop(m, &lo, &hi, &llr[0], &llr[1]) : als_mdl_step_pop(m, &lo, &hi, &llr[0], &llr[1])) {
+  while (pass == 1 ? als_mdl_step1_pop(m, &lo, &hi, &llr[0], &llr[1])
+                   : als_mdl_step_pop(m, &lo, &hi, &llr[0], &llr[1])) {
     unsigned ulo = (unsigned)lo;
     int type = (int)(ulo & 3u);
     for (t = 0; t < 2; t++) {
@@ -541,7 +542,8 @@ static void model_decisions(void *m, int pass, signed char *decision[2][RUNS_SEC
         sector[t]++;
         pos[t] = 0;
       }
-      if (sector[t] >= 0 && sector[t] < RUNS_SECTORS && pos[t] < SECTOR_BITS) decision[t][sector[t]][pos[t]] = llr[t] > 0;
+      if (sector[t] >= 0 && sector[t] < RUNS_SECTORS && pos[t] < SECTOR_BITS)
+        decision[t][sector[t]][pos[t]] = llr[t] > 0;
       pos[t]++;
     }
   }
@@ -656,8 +658,8 @@ static int run_alltrans(int argc, char **argv) {
 
             /* stretches of bits that the twin decides right and the model wrong */
             if (!fault && stretch) {
-              long first = b - stretch, k = (t ? (long)ceil(als_chan_t2_instant(rd.chan, index - stretch)) : index - stretch)
-                                             - rd.start;
+              long first = b - stretch;
+              long k = (t ? (long)ceil(als_chan_t2_instant(rd.chan, index - stretch)) : index - stretch) - rd.start;
               if (cases++ < CASE_LIMIT)
                 printf("case seed %d runs on track %d pass %d track %d sector %d bits %ld to %ld (%ld) phase %.3f to "
                        "%.3f, twin right, model wrong, loop phase error %+.3f bit\n",
@@ -795,7 +797,8 @@ static int run_lms(int argc, char **argv) {
     als_chan_set(rd.chan, "t2_offset", 2e-4);
     for (s = 0; s <= 2; s++)
       for (t = 1; t <= 2; t++)
-        als_chan_write_sector(rd.chan, t, PREAMBLE, SYNC_MARK, SECTOR_BITS, random ? ALS_CHAN_RANDOM : ALS_CHAN_ALL_TRANSITION);
+        als_chan_write_sector(rd.chan, t, PREAMBLE, SYNC_MARK, SECTOR_BITS,
+                              random ? ALS_CHAN_RANDOM : ALS_CHAN_ALL_TRANSITION);
     rd.start = READ_LEAD;
     rd.stop = (media_sector_start(2) + 128) & ~1L;
     for (i = 0; i < 2; i++) {
@@ -824,8 +827,8 @@ static int run_lms(int argc, char **argv) {
           for (t = 1; t <= 2; t++)
             for (i = 0; i < SECTOR_BITS; i += 2) {
               long first = media_sector_start(s) + HEADER_BITS + i;
-              als_mdl_kd_beat(m, t, als_chan_bit(rd.chan, t, (int)first) | als_chan_bit(rd.chan, t, (int)first + 1) << 1,
-                              i == 0);
+              int pair = als_chan_bit(rd.chan, t, (int)first) | als_chan_bit(rd.chan, t, (int)first + 1) << 1;
+              als_mdl_kd_beat(m, t, pair, i == 0);
             }
       /* updates wait in the queue until their effect cycle, so each is seen once before it applies */
       for (i = 0; i < model->lms.count; i++) {

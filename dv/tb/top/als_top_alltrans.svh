@@ -118,9 +118,8 @@
         noisy_channel = 1;
         stream1.keep_log = 1;
         stream2.keep_log = 1;
-        note = $sformatf(
-            "long runs on track %0d against 1010 on track %0d, two full sectors at +2e-4 and zero noise, then a read of random data",
-            runs_track, 3 - runs_track);
+        note = $sformatf("long runs on track %0d against 1010 on track %0d, %s", runs_track, 3 - runs_track,
+                         "two full sectors at +2e-4 and zero noise, then a read of random data");
       end
       default: known = 0;
     endcase
@@ -209,7 +208,8 @@
                      pass, sector, position, als_twin_chan_bit_phase(handle, track, index), written, twin, decided);
         end
       end
-      if (absent != 0) fail($sformatf("track %0d pass %0d: %0d bits without a twin or design decision", track, pass, absent));
+      if (absent != 0)
+        fail($sformatf("track %0d pass %0d: %0d bits without a twin or design decision", track, pass, absent));
       if (faults != 0)
         fail($sformatf("track %0d pass %0d: %0d bits the twin on the true phase decides right are wrong in the design",
                        track, pass, faults));
