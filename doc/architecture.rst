@@ -401,10 +401,14 @@ near ``tau = 1/2``. Because ``z`` and the decisions both alternate, the timing e
 this pattern at every phase, and no baud-rate detector can get timing from it.
 
 The samples still hold the pattern at every phase but ``tau = 1/2``, at 0.59 of its amplitude at 0.30
-bit. The double-precision twin of the reference model, run on the channel's true phase, decides every
-track-2 bit of two sectors of 1010 right in pass 1 at zero noise and +2x10^-4, against long runs on track 1
-and against 1010 on track 1 (``make twin-alltrans``, 73,728 bits each). No band of relative phase is
-lost for lack of information, so a wrong decision in such a run is a fault of the design.
+bit. The double-precision twin of the reference model, run on the channel's true phase and detecting over
+the whole read, decides every track-2 bit of two sectors of 1010 right in pass 1 at zero noise and
++2x10^-4, against long runs on track 1 and against 1010 on track 1 (``make twin-alltrans``, 73,728 bits
+each). With the windows of this manual the same twin decides wrong only bits between 0.40 and 0.60 bit of
+relative phase, 2,112 and 2,048 bits of the two sectors against long runs and 256 and 320 against 1010.
+There the 1010 pattern and its inverse differ little in every step, and a warm-up of 32 steps from zero
+metrics does not tell them apart, so whole windows come out inverted. Outside that band a wrong decision
+in such a run is a fault of the design.
 
 During such a run ``P`` is zero and ``I`` keeps its value, so the loop coasts at the frequency it had
 when the run began, and slips follow that frequency. The phase error grows by the integrator's frequency

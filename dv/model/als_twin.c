@@ -339,7 +339,7 @@ static int branches(int type, int index, int *a, int *b) {
   return 1;
 }
 
-static void detect(const struct als_twin_config *cfg, struct als_twin_read *rd) {
+static void detect_read(const struct als_twin_config *cfg, struct als_twin_read *rd) {
   long steps = rd->step_count;
   double *alpha = malloc((size_t)(steps + 1) * STATES * sizeof(double));
   double *beta = malloc((size_t)(steps + 1) * STATES * sizeof(double));
@@ -386,6 +386,75 @@ static void detect(const struct als_twin_config *cfg, struct als_twin_read *rd) 
   }
   free(alpha);
   free(beta);
+}
+
+#define WINDOW 64
+#define WARM 32
+
+/* the windows of the architecture manual: forward warm-up over the 32 steps before a window and backward
+   warm-up over the 32 steps after it, both from zero metrics */
+static void detect_windows(const struct als_twin_config *cfg, struct als_twin_read *rd) {
+  long steps = rd->step_count, w, n;
+  double scale = ldexp(1.0, -cfg->bm_shift);
+  double alpha[WINDOW + WARM + 1][STATES], beta[WINDOW + WARM + 1][STATES];
+  int s, index, a, b;
+  for (w = 0; WINDOW * w < steps; w++) {
+    long lo = WINDOW * w, hi = lo + WINDOW > steps ? steps : lo + WINDOW;
+    long from = w ? lo - WARM : 0, to = hi + WARM > steps ? steps : hi + WARM;
+    for (s = 0; s < STATES; s++) alpha[0][s] = 0.0;
+    for (n = from; n < hi; n++) {
+      const struct als_twin_step *st = &rd->steps[n];
+      double *now = alpha[n - from], *next = alpha[n - from + 1], low = DBL_MAX;
+      for (s = 0; s < STATES; s++) next[s] = DBL_MAX;
+      for (s = 0; s < STATES; s++)
+        for (index = 0; branches(st->type, index, &a, &b); index++) {
+          int to_state = next_state(st->type, s, a, b);
+          double m = now[s] + branch_metric(cfg, st, s, a, b);
+          if (m < next[to_state]) next[to_state] = m;
+        }
+      for (s = 0; s < STATES; s++)
+        if (next[s] < low) low = next[s];
+      for (s = 0; s < STATES; s++) next[s] = next[s] < DBL_MAX ? next[s] - low : DBL_MAX;
+    }
+    for (s = 0; s < STATES; s++) beta[to - lo][s] = 0.0;
+    for (n = to - 1; n >= lo; n--) {
+      struct als_twin_step *st = &rd->steps[n];
+      double *after = beta[n - lo + 1], *now = beta[n - lo], low = DBL_MAX;
+      double best1[2] = {DBL_MAX, DBL_MAX}, best2[2] = {DBL_MAX, DBL_MAX};
+      for (s = 0; s < STATES; s++) now[s] = DBL_MAX;
+      for (s = 0; s < STATES; s++)
+        for (index = 0; branches(st->type, index, &a, &b); index++) {
+          int to_state = next_state(st->type, s, a, b);
+          double bm = branch_metric(cfg, st, s, a, b);
+          if (after[to_state] + bm < now[s]) now[s] = after[to_state] + bm;
+          if (n < hi) {
+            double sum = alpha[n - from][s] + bm + after[to_state];
+            if (sum < best1[a]) best1[a] = sum;
+            if (sum < best2[b]) best2[b] = sum;
+          }
+        }
+      for (s = 0; s < STATES; s++)
+        if (now[s] < low) low = now[s];
+      for (s = 0; s < STATES; s++) now[s] = now[s] < DBL_MAX ? now[s] - low : DBL_MAX;
+      if (n < hi) {
+        st->llr1 = st->type == ALS_TWIN_SLIP2 ? 0.0 : (best1[0] - best1[1]) * scale;
+        st->llr2 = st->type == ALS_TWIN_SLIP1 ? 0.0 : (best2[0] - best2[1]) * scale;
+      }
+    }
+  }
+}
+
+static void detect(const struct als_twin_config *cfg, struct als_twin_read *rd) {
+  if (cfg->windows) detect_windows(cfg, rd);
+  else detect_read(cfg, rd);
+}
+
+void als_twin_detect_steps(const struct als_twin_config *cfg, struct als_twin_step *steps, long count) {
+  struct als_twin_read rd;
+  memset(&rd, 0, sizeof(rd));
+  rd.steps = steps;
+  rd.step_count = count;
+  detect(cfg, &rd);
 }
 
 static double clamp_llr(double llr, int shift) {
@@ -511,7 +580,8 @@ static void align_track2(struct chan_read *r) {
   }
 }
 
-static void *chan_run(void *chan, int start, int stop, const char *bank_path, const char *nn_path, int true_phase) {
+static void *chan_run(void *chan, int start, int stop, const char *bank_path, const char *nn_path, int true_phase,
+                      int windows) {
   struct chan_read *r = calloc(1, sizeof(*r));
   long n = stop - start, k;
   double *x1 = malloc((size_t)n * sizeof(double)), *x2 = malloc((size_t)n * sizeof(double));
@@ -524,6 +594,7 @@ static void *chan_run(void *chan, int start, int stop, const char *bank_path, co
     return NULL;
   }
   r->cfg.step_lag = EQ_DELAY;
+  r->cfg.windows = windows;
   r->chan = chan;
   r->start = start;
   if (true_phase) {
@@ -548,11 +619,15 @@ static void *chan_run(void *chan, int start, int stop, const char *bank_path, co
 }
 
 void *als_twin_chan_run(void *chan, int start, int stop, const char *bank_path, const char *nn_path) {
-  return chan_run(chan, start, stop, bank_path, nn_path, 0);
+  return chan_run(chan, start, stop, bank_path, nn_path, 0, 0);
 }
 
 void *als_twin_chan_run_true(void *chan, int start, int stop, const char *bank_path, const char *nn_path) {
-  return chan_run(chan, start, stop, bank_path, nn_path, 1);
+  return chan_run(chan, start, stop, bank_path, nn_path, 1, 0);
+}
+
+void *als_twin_chan_run_windows(void *chan, int start, int stop, const char *bank_path, const char *nn_path) {
+  return chan_run(chan, start, stop, bank_path, nn_path, 1, 1);
 }
 
 int als_twin_chan_errors(void *handle, int track, int pass, int first_bit, int bits, int *errors) {

@@ -42,6 +42,9 @@ struct als_twin_config {
      wraps at 0 and 1 */
   int true_phase;
   double tau0, word;
+  /* windows 1 detects in the 64-step windows with 32-step warm-ups of the architecture manual, 0 over the
+     whole read */
+  int windows;
   struct als_twin_nn nn;
 };
 
@@ -88,6 +91,10 @@ void als_twin_chan_free(void *handle);
 
 /* the same read with the loop replaced by the channel's true phase, track 2 numbered from that phase */
 void *als_twin_chan_run_true(void *chan, int start, int stop, const char *bank_path, const char *nn_path);
+/* the same on the true phase, detected in the manual's windows */
+void *als_twin_chan_run_windows(void *chan, int start, int stop, const char *bank_path, const char *nn_path);
+/* a detector pass over given steps (y1, y2, tau and type set), LLRs written back */
+void als_twin_detect_steps(const struct als_twin_config *cfg, struct als_twin_step *steps, long count);
 /* the decision of pass 1 or 2 on one written bit (-1 outside the read), and the relative phase of its step */
 int als_twin_chan_bit(void *handle, int track, int pass, int index);
 double als_twin_chan_bit_phase(void *handle, int track, int index);

@@ -528,25 +528,62 @@ static void runs_read_open(struct media_read *rd, int seed, int runs_track, doub
 }
 
 /* decisions of the bit-exact model on the data bits of each sector, pass 1 or 2 */
-static void model_decisions(void *m, int pass, signed char *decision[2][RUNS_SECTORS]) {
-  int sector[2] = {-1, -1}, lo, hi, llr[2], t;
-  long pos[2] = {0, 0};
+/* pass-1 or pass-2 steps of the bit-exact model as twin steps (padding left out), with their records */
+struct step_list {
+  long count, capacity;
+  unsigned *record;
+  struct als_twin_step *step;
+};
+
+static void model_steps(void *m, int pass, struct step_list *list) {
+  int lo, hi, llr[2];
+  memset(list, 0, sizeof(*list));
   while (pass == 1 ? als_mdl_step1_pop(m, &lo, &hi, &llr[0], &llr[1])
                    : als_mdl_step_pop(m, &lo, &hi, &llr[0], &llr[1])) {
     unsigned ulo = (unsigned)lo;
+    struct als_twin_step *st;
+    if ((ulo & 3u) == ALS_ST_PAD) continue;
+    if (list->count == list->capacity) {
+      list->capacity = list->capacity ? 2 * list->capacity : 1 << 16;
+      list->record = realloc(list->record, (size_t)list->capacity * sizeof(unsigned));
+      list->step = realloc(list->step, (size_t)list->capacity * sizeof(struct als_twin_step));
+    }
+    list->record[list->count] = ulo;
+    st = &list->step[list->count++];
+    memset(st, 0, sizeof(*st));
+    st->type = (int)(ulo & 3u);
+    st->tau = (2.0 * (double)((ulo >> 2) & 15u) + 1.0) / 32.0;
+    st->y1 = rec_sample(ulo, (unsigned)hi, 1);
+    st->y2 = rec_sample(ulo, (unsigned)hi, 2);
+    st->llr1 = llr[0];
+    st->llr2 = llr[1];
+  }
+}
+
+/* decisions of a step list on the data bits of each sector */
+static void step_decisions(const struct step_list *list, signed char *decision[2][RUNS_SECTORS]) {
+  int sector[2] = {-1, -1}, t;
+  long pos[2] = {0, 0}, i;
+  for (i = 0; i < list->count; i++) {
+    unsigned ulo = list->record[i];
     int type = (int)(ulo & 3u);
     for (t = 0; t < 2; t++) {
       int flags = (int)(ulo >> (t ? SR_DAT2 : SR_DAT1)) & 7;
-      if (type == ALS_ST_PAD || type == (t ? ALS_ST_SLIP1 : ALS_ST_SLIP2) || !(flags & 1)) continue;
+      if (type == (t ? ALS_ST_SLIP1 : ALS_ST_SLIP2) || !(flags & 1)) continue;
       if (flags & 2) {
         sector[t]++;
         pos[t] = 0;
       }
       if (sector[t] >= 0 && sector[t] < RUNS_SECTORS && pos[t] < SECTOR_BITS)
-        decision[t][sector[t]][pos[t]] = llr[t] > 0;
+        decision[t][sector[t]][pos[t]] = (t ? list->step[i].llr2 : list->step[i].llr1) > 0;
       pos[t]++;
     }
   }
+}
+
+static void free_steps(struct step_list *list) {
+  free(list->record);
+  free(list->step);
 }
 
 static double wrap_unit(double v) { return v - floor(v); }
@@ -595,7 +632,10 @@ static int run_alltrans(int argc, char **argv) {
     int seed = 0, runs_track = 0, s, t, pass, b;
     double offset = 2e-4;
     struct media_read rd;
-    signed char *model[2][2][RUNS_SECTORS], *twin[2][2][RUNS_SECTORS];
+    signed char *model[2][2][RUNS_SECTORS], *twin[2][2][RUNS_SECTORS], *redetected[2][2][RUNS_SECTORS];
+    signed char *windowed[2][RUNS_SECTORS];
+    struct step_list pass1, pass2;
+    struct als_twin_config cfg;
     double *phase[2][RUNS_SECTORS];
     int *taus;
     double *loop_errors;
@@ -609,8 +649,11 @@ static int run_alltrans(int argc, char **argv) {
         for (s = 0; s < RUNS_SECTORS; s++) {
           model[pass][t][s] = malloc(SECTOR_BITS);
           twin[pass][t][s] = malloc(SECTOR_BITS);
+          redetected[pass][t][s] = malloc(SECTOR_BITS);
           memset(model[pass][t][s], -1, SECTOR_BITS);
+          memset(redetected[pass][t][s], -1, SECTOR_BITS);
           if (!pass) phase[t][s] = calloc(SECTOR_BITS, sizeof(double));
+          if (!pass) windowed[t][s] = malloc(SECTOR_BITS);
         }
 
     /* bit-exact model with the loop's phase of every track-1 bit */
@@ -622,8 +665,10 @@ static int run_alltrans(int argc, char **argv) {
       if (tau_count == tau_cap) taus = realloc(taus, (size_t)(tau_cap *= 2) * sizeof(int));
       taus[tau_count++] = tau_value;
     }
-    model_decisions(m, 1, model[0]);
-    model_decisions(m, 2, model[1]);
+    model_steps(m, 1, &pass1);
+    model_steps(m, 2, &pass2);
+    step_decisions(&pass1, model[0]);
+    step_decisions(&pass2, model[1]);
     als_mdl_free(m);
     loop_errors = calloc((size_t)tau_count + 1, sizeof(double));
     loop_report(&rd, taus, tau_count, offset, loop_errors);
@@ -643,11 +688,42 @@ static int run_alltrans(int argc, char **argv) {
           }
     als_twin_chan_free(h);
 
+    /* where the errors arise: the model's own pass-1 samples through the double-precision detector, over
+       the whole read and in the manual's windows, and the twin on the true phase in those windows */
+    als_twin_default(&cfg);
+    if (als_twin_load_bank(&cfg, bank)) return 2;
+    h = als_twin_chan_run_windows(rd.chan, (int)rd.start, (int)rd.stop, bank, nn);
+    if (!h) return 2;
+    for (cfg.windows = 0; cfg.windows < 2; cfg.windows++) {
+      als_twin_detect_steps(&cfg, pass1.step, pass1.count);
+      step_decisions(&pass1, redetected[cfg.windows]);
+    }
+    for (t = 0; t < 2; t++)
+      for (s = 0; s < RUNS_SECTORS; s++) {
+        long wrong[4] = {0, 0, 0, 0};
+        for (b = 0; b < SECTOR_BITS; b++) {
+          int index = (int)(media_sector_start(s) + HEADER_BITS) + b;
+          int written = als_chan_bit(rd.chan, t + 1, index);
+          wrong[0] += model[0][t][s][b] != written;
+          wrong[1] += redetected[0][t][s][b] != written;
+          wrong[2] += redetected[1][t][s][b] != written;
+          windowed[t][s][b] = (signed char)als_twin_chan_bit(h, t + 1, 1, index);
+          wrong[3] += windowed[t][s][b] != written;
+        }
+        printf("seed %d runs on track %d pass 1 track %d sector %d: model %ld wrong; its samples through the double "
+               "detector %ld over the whole read, %ld in windows; twin on the true phase in windows %ld\n",
+               seed, runs_track, t + 1, s, wrong[0], wrong[1], wrong[2], wrong[3]);
+      }
+    als_twin_chan_free(h);
+    free_steps(&pass1);
+    free_steps(&pass2);
+
     for (pass = 0; pass < 2; pass++)
       for (t = 0; t < 2; t++)
         for (s = 0; s < RUNS_SECTORS; s++) {
           long bits = 0, model_wrong = 0, twin_wrong = 0, faults = 0, both = 0, missing = 0, stretch = 0;
           long hist_bits[PHASE_BINS] = {0}, hist_model[PHASE_BINS] = {0}, hist_twin[PHASE_BINS] = {0};
+          long hist_windows[PHASE_BINS] = {0};
           int cases = 0;
           for (b = 0; b <= SECTOR_BITS; b++) {
             long index = media_sector_start(s) + HEADER_BITS + b;
@@ -684,6 +760,7 @@ static int run_alltrans(int argc, char **argv) {
               twin_wrong++;
               hist_twin[bin]++;
             }
+            hist_windows[bin] += !pass && windowed[t][s][b] != written;
             if (md != written && td != written) both++;
             if (fault) {
               faults++;
@@ -695,10 +772,13 @@ static int run_alltrans(int argc, char **argv) {
                  seed, runs_track, offset, pass + 1, t + 1, t + 1 == runs_track ? "runs" : "1010", s, bits, missing,
                  model_wrong, twin_wrong, both, faults, cases);
           if (t + 1 != runs_track) {
-            printf("  phase     bits  model wrong  twin wrong\n");
-            for (b = 0; b < PHASE_BINS; b++)
-              printf("  %.2f-%.2f %5ld %12ld %11ld\n", (double)b / PHASE_BINS, (double)(b + 1) / PHASE_BINS,
-                     hist_bits[b], hist_model[b], hist_twin[b]);
+            printf("  phase     bits  model wrong  twin wrong%s\n", pass ? "" : "  twin in windows wrong");
+            for (b = 0; b < PHASE_BINS; b++) {
+              printf("  %.2f-%.2f %5ld %12ld %11ld", (double)b / PHASE_BINS, (double)(b + 1) / PHASE_BINS, hist_bits[b],
+                     hist_model[b], hist_twin[b]);
+              if (!pass) printf(" %22ld", hist_windows[b]);
+              printf("\n");
+            }
           }
           if (faults || missing) result = 1;
         }
@@ -708,7 +788,9 @@ static int run_alltrans(int argc, char **argv) {
         for (s = 0; s < RUNS_SECTORS; s++) {
           free(model[pass][t][s]);
           free(twin[pass][t][s]);
+          free(redetected[pass][t][s]);
           if (!pass) free(phase[t][s]);
+          if (!pass) free(windowed[t][s]);
         }
     free(taus);
     free(loop_errors);
