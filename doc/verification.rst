@@ -107,8 +107,9 @@ Top-level tests
        1010 on the other track, two full sectors in one read at zero noise and +2x10^-4, then a read of one
        sector of random data. The runs track and the random sector must be exact in both passes,
        STATUS.T2_LOCK is polled every 64 cycles and must stay set from each read's first track-2 mark to
-       its gate fall, and every bit of the first read that the double-precision twin on the channel's true
-       phase decides right must be right in the same pass of the design
+       its gate fall, and every bit of the first read that the double-precision twin, on the channel's true
+       phase and in the detector windows of the architecture manual, decides right must be right in the
+       same pass of the design
 
 Coverage
 --------

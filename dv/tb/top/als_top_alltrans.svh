@@ -10,8 +10,8 @@
 
   localparam int RUNS_CASES_SHOWN = 8;
 
-  // the double-precision twin on the channel's true phase
-  import "DPI-C" function chandle als_twin_chan_run_true(
+  // the double-precision twin on the channel's true phase, in the detector windows of the architecture manual
+  import "DPI-C" function chandle als_twin_chan_run_windows(
     input chandle chan,
     input int start,
     input int stop,
@@ -177,8 +177,8 @@
   // Every bit of the first read that the twin decides right in a pass must be right in that pass of the
   // design: pass 1 at the unit boundary, pass 2 at the port.
   task automatic check_runs_twin();
-    chandle handle = als_twin_chan_run_true(chan, int'(read_plan[0].start), int'(read_plan[0].stop), bank_file,
-                                            nn_float_file);
+    chandle handle = als_twin_chan_run_windows(chan, int'(read_plan[0].start), int'(read_plan[0].stop), bank_file,
+                                               nn_float_file);
     if (handle == null) begin
       fail("the twin cannot run the first read");
       return;
