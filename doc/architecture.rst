@@ -414,16 +414,16 @@ During such a run ``P`` is zero and ``I`` keeps its value, so the loop coasts at
 when the run began, and slips follow that frequency. The phase error grows by the integrator's frequency
 error every bit. A data field of 36,864 bits of 1010 stays within 1/4 bit of the true phase only when
 ``I`` is within 6.8x10^-6 bit per bit (114 units) of the offset as the run begins. Measured at the end of
-every track-2 preamble of three-sector reads on the seeds, offsets and phases of ``make lock`` (``make
-loop-freq``), the error is 2.2x10^-4 RMS and 3.8x10^-4 at worst at the first preamble of a read, and
-6.9x10^-5 RMS and 1.8x10^-4 at worst at the later ones. A long run therefore lets the phase error of the
+every track-2 preamble of three-sector reads on the seeds, offsets and phases of ``make lock``
+(``make loop-freq``), the error is 2.2x10^-4 RMS and 3.8x10^-4 at worst at the first preamble of a read,
+and 6.9x10^-5 RMS and 1.8x10^-4 at worst at the later ones. A long run therefore lets the phase error of the
 coasting loop grow past half a bit, after which the decisions follow the shifted copy of the pattern.
 
 LMS does not adapt on 1010 data at zero noise. With the default MU of 10 an accumulator moves only when
 ``e x`` reaches 512 in magnitude, and on this pattern both the errors and the samples are small. Over the
 9,203 known-data updates of two sectors of 1010 on both tracks at +2x10^-4 every tap delta is zero, while
-two sectors of random data on the same channel give 3,566 nonzero deltas of F12 and 2,448 of F22 (``make
-lms-alltrans``).
+two sectors of random data on the same channel give 3,566 nonzero deltas of F12 and 2,448 of F22
+(``make lms-alltrans``).
 
 Framing and steps (als_frm)
 ---------------------------
