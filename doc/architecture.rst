@@ -349,9 +349,9 @@ therefore emits one, two or three track-2 samples, in time order. A sample at ``
    r' = sat8(2 x[m] + ((171 h1 + 256) >>> 9))
 
 so ``r'`` carries one fraction bit. The timing error of cycle ``c`` is formed from the sum ``M`` over its
-emitted samples of ``z[j-1] D[j] - z[j] D[j-1]``. During acquisition, the first ``ACQ_LEN`` cycles of a
-read, ``z[j] = sat8((p0 r2'[j] + p1 r2'[j-1] + p2 r2'[j-2] + 64) >>> 7)`` with the pre-equalizer taps of
-the loop register, ``D[j] = +1`` when ``z[j] >= 0`` and otherwise -1, and the error is ``sat11(M)``. In
+emitted samples of ``z[j-1] D[j] - z[j] D[j-1]``. For acquisition,
+``z[j] = sat8((p0 r2'[j] + p1 r2'[j-1] + p2 r2'[j-2] + 64) >>> 7)`` with the pre-equalizer taps of
+the loop register, ``D[j] = +1`` when ``z[j] >= 0`` and otherwise -1, and the error is ``sat11(M)``. For
 tracking ``z = y2``, ``D[j] = f0 B^[j] + f1 B^[j-1]`` from the early decisions of track 2, and the error is
 ``sat11((M + 16) >>> 5)``. The shaped decisions remove the bias of ``-f1`` per sample that bare signs give.
 The acquisition error keeps sign decisions, because the preamble is a 2T pattern. Shaped decisions (``S``
@@ -360,8 +360,10 @@ proportional to ``f0^2 + f1^2``. The default gains assume about 1,700, and other
 TRK_KI scaled to match. Each source keeps its own history of ``z`` and decisions over the whole read,
 starting from zero samples and decisions of -1.
 
-The error of cycle ``c`` is applied in cycle ``c + 10`` if ``c`` was an acquisition cycle and in cycle
-``c + 16`` otherwise, with the gain set of its mode:
+Both errors are formed for every cycle of a read. Each cycle is either an acquisition cycle or a tracking
+cycle, as given below under acquisition intervals. The acquisition error of an acquisition cycle ``c`` is
+applied in cycle ``c + 10`` and the tracking error of a tracking cycle ``c`` in cycle ``c + 16``, each with
+the gain set of its mode, and the other error of the cycle is discarded:
 
 .. code-block:: text
 
@@ -369,10 +371,10 @@ The error of cycle ``c`` is applied in cycle ``c + 10`` if ``c`` was an acquisit
    I(m + 1) = clamp(I(m) + ea(m) << ACQ_KI + et(m) << TRK_KI, -I_MAX, I_MAX)    I_MAX = 2^15 - 1 = 32,767
    w(m)     = clamp(I(m) + P(m), -W_MAX, W_MAX)                                  W_MAX = 2^22 - 1 = 4,194,303
 
-An error is applied only within the read that produced it. The loop is locked (``T2_LOCK``) in tracking once
-32 consecutive tracking errors lie within plus or minus ``LOCK_THR``, and loses lock on the first error
-outside. T2_LOCK is updated when a tracking error is applied, is cleared at the first cycle of a read and
-holds after the read ends. The loop word is clamped just below 1/4 bit per bit. A larger negative word could
+An error is applied only within the read that produced it. ``ea(m)`` and ``et(m)`` are zero in a cycle
+that applies no error of their kind. T2_LOCK follows the lock rule of the interface manual. Its count is
+updated in each cycle that applies a tracking error, so it holds through an acquisition interval. The loop
+word is clamped just below 1/4 bit per bit. A larger negative word could
 make one track-1 bit take a track-2 slip and then a track-1 slip, which one lane cannot carry. The clamp
 holds for every error and gain, in acquisition and in tracking. With the clamp ``tau`` stays at or above
 -3/8 and below 11/8 after every bit.
@@ -391,6 +393,38 @@ can slip on consecutive bits (with ACQ_KP and ACQ_KI at 15 it slipped once in ab
 near-full-scale tone), so the bound checker asserts the spacing and the single slip per cycle only for
 usable gains.
 
+Acquisition intervals
+~~~~~~~~~~~~~~~~~~~~~
+
+Every track-2 preamble is taken with the acquisition error and gains. An acquisition interval is
+``ACQ_LEN`` intake cycles long and starts:
+
+- at the first cycle ``c0`` of a read, which the loop takes from its own read start, and
+- at cycle ``c + 6`` whenever the track-2 framing enters preamble from sync (a miss) or from data (after
+  the sector's last bit), where ``c`` is the intake cycle of the track-2 sample whose decision makes the
+  move.
+
+A cycle of a read is an acquisition cycle when it lies in an interval, and a tracking cycle otherwise. A
+start while an interval runs restarts it, so the interval ends ``ACQ_LEN`` cycles after the later start.
+Entries into preamble in one intake cycle give one start. The framing goes to idle, not to preamble, in
+the last cycle of a read and at an overrun, so those give no start. An ``ACQ_LEN`` of zero gives no
+interval, and the whole read is tracked.
+
+Where the six cycles before a start ``s`` are tracking cycles, their errors fall due in cycles ``s + 10``
+to ``s + 15``, together with the first six acquisition errors of the interval. In those cycles the
+acquisition error is applied and the tracking error is dropped. At an interval's end the cycles
+``e + 10`` to ``e + 15``, with ``e`` the first tracking cycle, apply no error.
+Tracking errors of acquisition cycles are never applied, so the lock count holds through the interval.
+
+An interval is counted in intake cycles. A slip neither ends nor stretches it, and the acquisition error
+runs on across the slip and across the interval's bounds, because each error source keeps its history over
+the whole read. A sync mark found during an interval does not end it, and the mark and data bits inside
+it are then tracked with the acquisition error. The interval covers the samples of about
+``2 ACQ_LEN + 17`` bits after a sector's last bit, so ``ACQ_LEN`` must be at most 247 cycles with the
+512-bit preamble. The default of 75 ends it about 345 bits before the mark. A loop that coasted through
+an all-transition run, or that took a phase step, is therefore pulled in on the next preamble with the
+acquisition gains, as at a read start.
+
 Data without timing information
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -405,7 +439,9 @@ when the run began, and slips follow that frequency. Track-2 decisions in an all
 guaranteed. With zero noise at +2x10^-4 the bit-exact model decided wrong about one track-2 bit in three
 among those centred 0.30 to 0.65 bit after a track-1 sample (1,632 of 5,250 in the first 15,000 bits of
 a sector), while all bits outside that band were right. A long run also lets the phase error of the
-coasting loop grow past half a bit, after which the decisions follow the shifted copy of the pattern.
+coasting loop grow past half a bit, after which the decisions follow the shifted copy of the pattern. The
+acquisition interval of the next preamble pulls the loop in again. A run also leaves the lock count
+rising, because its timing errors are zero.
 
 Framing and steps (als_frm)
 ---------------------------

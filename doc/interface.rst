@@ -245,8 +245,8 @@ write one to set.
    * - 0x0030
      - LOCK
      - RW
-     - 48
-     - [7:0] LOCK_THR
+     - 0x10200430
+     - [7:0] LOCK_THR (48), [11:8] LOCK_DOWN (4), [21:16] LOCK_ON (32), [29:24] LOCK_OFF (16)
    * - 0x0040, 0x0044
      - SATCNT1, SATCNT2
      - WC
@@ -288,6 +288,19 @@ LOOP resets to 0x004B295D (ACQ_KP 13, ACQ_KI 5, TRK_KP 9, TRK_KI 2, ACQ_LEN 75) 
 and TRK_KI up to 10. Larger gains are accepted and run, but the slips of track 2 are then no longer
 kept 64 bits apart, and the output is not specified. The configuration registers must not change during a read or while its
 steps drain. Address bits 1:0 are ignored. Perceptron weights and biases read back sign-extended.
+
+T2_LOCK is the state of a lock detector on the track-2 tracking errors that the loop applies. Its count
+runs from 0 to 63. Each applied tracking error within plus or minus LOCK_THR adds one, up to 63, and each
+error outside takes LOCK_DOWN away, down to zero. T2_LOCK is set when the count is at least LOCK_ON after
+an error, and cleared when it is at most LOCK_OFF and below LOCK_ON. The count and T2_LOCK are cleared at
+the first intake cycle of a read, change only in cycles that apply a tracking error, and hold through an
+acquisition interval and after the read ends. They are also cleared by reset.
+
+With the defaults, T2_LOCK is first set after at least 32 errors, and from a full count it falls on the
+twelfth consecutive error outside LOCK_THR, 24 bits of errors. On the default test channel at plus or minus
+5x10^-4 about 4% of the tracking errors lie outside 48, and T2_LOCK does not fall in steady state. A
+half-bit phase step in a sector makes it fall within 256 bits of the step. A reader input without signal
+(constant samples) gives tracking errors of zero, so this detector cannot see that kind of loss.
 
 Bank layout
 ~~~~~~~~~~~
@@ -511,6 +524,11 @@ the intake register of the samples concerned.
    * - als_frm to als_itr
      - frm_ted_vld, frm_ted (11)
      - tracking timing error of track 2, ``ALS_FRM_TED_LAT`` after the samples reach als_frm
+   * - als_frm to als_itr
+     - frm_pre2
+     - the track-2 framing entered preamble from sync or data on a sample of the cycle,
+       ``ALS_FRM_PRE_LAT`` (3) after the samples reach als_frm; als_itr starts an acquisition interval
+       ``ALS_LOOP_ACQ_START`` (6) intake cycles after that of the samples
    * - als_frm to als_det
      - frm_step_vld (2), frm_step (2 x 47)
      - issued steps, lane 0 first, lane 1 valid only with lane 0
