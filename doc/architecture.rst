@@ -373,8 +373,7 @@ the gain set of its mode, and the other error of the cycle is discarded:
 
 An error is applied only within the read that produced it. ``ea(m)`` and ``et(m)`` are zero in a cycle
 that applies no error of their kind. T2_LOCK follows the lock rule of the interface manual. Its count is
-updated in each cycle that applies a tracking error, so it holds through an acquisition interval. The loop
-word is clamped just below 1/4 bit per bit. A larger negative word could
+updated in each cycle that applies a tracking error. The loop word is clamped just below 1/4 bit per bit. A larger negative word could
 make one track-1 bit take a track-2 slip and then a track-1 slip, which one lane cannot carry. The clamp
 holds for every error and gain, in acquisition and in tracking. With the clamp ``tau`` stays at or above
 -3/8 and below 11/8 after every bit.
@@ -399,29 +398,36 @@ Acquisition intervals
 Every track-2 preamble is taken with the acquisition error and gains. An acquisition interval is
 ``ACQ_LEN`` intake cycles long and starts:
 
-- at the first cycle ``c0`` of a read, which the loop takes from its own read start, and
-- at cycle ``c + 6`` whenever the track-2 framing enters preamble from sync (a miss) or from data (after
-  the sector's last bit), where ``c`` is the intake cycle of the track-2 sample whose decision makes the
-  move.
+- at the first cycle ``c0`` of a read, which the loop takes from its own read start,
+- at cycle ``c + 6`` when the track-2 framing enters preamble from data (after the sector's last bit), and
+- at cycle ``c + 6`` when the track-2 framing moves from preamble to sync after a miss, because the missed
+  sector's preamble has passed and the framing finds the next one while it stays in preamble,
+
+where ``c`` is the intake cycle of the track-2 sample whose decision makes the move. The framing reports
+both moves to the loop on one signal (frm_pre2).
 
 A cycle of a read is an acquisition cycle when it lies in an interval, and a tracking cycle otherwise. A
 start while an interval runs restarts it, so the interval ends ``ACQ_LEN`` cycles after the later start.
-Entries into preamble in one intake cycle give one start. The framing goes to idle, not to preamble, in
-the last cycle of a read and at an overrun, so those give no start. An ``ACQ_LEN`` of zero gives no
+Moves in one intake cycle give one start. The framing goes to idle instead in the last cycle of a read
+and at an overrun, so those give no start. An ``ACQ_LEN`` of zero gives no
 interval, and the whole read is tracked.
 
 Where the six cycles before a start ``s`` are tracking cycles, their errors fall due in cycles ``s + 10``
 to ``s + 15``, together with the first six acquisition errors of the interval. In those cycles the
 acquisition error is applied and the tracking error is dropped. At an interval's end the cycles
 ``e + 10`` to ``e + 15``, with ``e`` the first tracking cycle, apply no error.
-Tracking errors of acquisition cycles are never applied, so the lock count holds through the interval.
+Tracking errors of acquisition cycles are never applied, so the lock count holds from ``s + 10`` to
+``e + 15``.
 
 An interval is counted in intake cycles. A slip neither ends nor stretches it, and the acquisition error
 runs on across the slip and across the interval's bounds, because each error source keeps its history over
 the whole read. A sync mark found during an interval does not end it, and the mark and data bits inside
-it are then tracked with the acquisition error. The interval covers the samples of about
-``2 ACQ_LEN + 17`` bits after a sector's last bit, so ``ACQ_LEN`` must be at most 247 cycles with the
-512-bit preamble. The default of 75 ends it about 345 bits before the mark. A loop that coasted through
+it are then tracked with the acquisition error. The interval must also leave at least ``LOCK_ON``
+tracking errors before the lock check at the mark, or a loop pulled in on the preamble is reported as
+unlocked there. With the 512-bit preamble both hold when ``ACQ_LEN + LOCK_ON + PRE_DET / 2`` is at most
+256, which is 139 with the defaults. At a read start T2_LOCK is set at the earliest
+``ACQ_LEN + LOCK_ON + 15`` cycles after ``c0`` (122 cycles with the defaults), so a read must start at
+least that long before the first mark. A loop that coasted through
 an all-transition run, or that took a phase step, is therefore pulled in on the next preamble with the
 acquisition gains, as at a read start.
 

@@ -290,11 +290,12 @@ kept 64 bits apart, and the output is not specified. The configuration registers
 steps drain. Address bits 1:0 are ignored. Perceptron weights and biases read back sign-extended.
 
 T2_LOCK is the state of a lock detector on the track-2 tracking errors that the loop applies. Its count
-runs from 0 to 63. Each applied tracking error within plus or minus LOCK_THR adds one, up to 63, and each
-error outside takes LOCK_DOWN away, down to zero. T2_LOCK is set when the count is at least LOCK_ON after
-an error, and cleared when it is at most LOCK_OFF and below LOCK_ON. The count and T2_LOCK are cleared at
-the first intake cycle of a read, change only in cycles that apply a tracking error, and hold through an
-acquisition interval and after the read ends. They are also cleared by reset.
+runs from 0 to 63. Each applied tracking error ``e`` with ``|e| <= LOCK_THR`` adds one, up to 63, and each
+other error takes LOCK_DOWN away, down to zero. T2_LOCK is set when the count is at least LOCK_ON after
+an error, and cleared when it is at most LOCK_OFF and below LOCK_ON. The count and T2_LOCK are cleared by
+reset and at the first intake cycle of a read, change only in cycles that apply a tracking error, and hold
+after the read ends. Tracking errors of acquisition cycles are not applied, so for an interval from
+cycle ``s`` to ``e - 1`` they hold from cycle ``s + 10`` to ``e + 15``.
 
 With the defaults, T2_LOCK is first set after at least 32 errors, and from a full count it falls on the
 twelfth consecutive error outside LOCK_THR, 24 bits of errors. On the default test channel at plus or minus
@@ -526,7 +527,8 @@ the intake register of the samples concerned.
      - tracking timing error of track 2, ``ALS_FRM_TED_LAT`` after the samples reach als_frm
    * - als_frm to als_itr
      - frm_pre2
-     - the track-2 framing entered preamble from sync or data on a sample of the cycle,
+     - the track-2 framing entered preamble from data, or moved from preamble to sync after a miss, on a
+       sample of the cycle,
        ``ALS_FRM_PRE_LAT`` (3) after the samples reach als_frm; als_itr starts an acquisition interval
        ``ALS_LOOP_ACQ_START`` (6) intake cycles after that of the samples
    * - als_frm to als_det

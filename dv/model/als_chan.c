@@ -27,6 +27,8 @@ struct chan {
   double xtalk;
   double t2_offset;
   double t2_phase;
+  double t2_step;
+  double t2_step_bit;
   double gain;
   double noiseless;
   double neighbour_weight;
@@ -98,6 +100,8 @@ static double *field(struct chan *c, const char *name) {
   if (!strcmp(name, "xtalk")) return &c->xtalk;
   if (!strcmp(name, "t2_offset")) return &c->t2_offset;
   if (!strcmp(name, "t2_phase")) return &c->t2_phase;
+  if (!strcmp(name, "t2_step")) return &c->t2_step;
+  if (!strcmp(name, "t2_step_bit")) return &c->t2_step_bit;
   if (!strcmp(name, "gain")) return &c->gain;
   if (!strcmp(name, "noiseless")) return &c->noiseless;
   if (!strcmp(name, "neighbour_weight")) return &c->neighbour_weight;
@@ -183,18 +187,19 @@ static double amplitude(const struct chan *c, int t, long i) {
 
 static double bit_period(const struct chan *c, int t) { return t ? 1.0 - c->t2_offset : 1.0; }
 
+/* a track-2 phase step delays every bit from t2_step_bit on by t2_step bits */
 static double bit_centre(const struct chan *c, int t, long i) {
-  return t ? (double)i * (1.0 - c->t2_offset) + c->t2_phase : (double)i;
+  double step = (double)i >= c->t2_step_bit ? c->t2_step : 0.0;
+  return t ? (double)i * (1.0 - c->t2_offset) + c->t2_phase + step : (double)i;
 }
 
 double als_chan_t2_instant(void *chan, long j) { return bit_centre(chan, 1, j); }
 
 double als_chan_true_tau(void *chan, long k) {
   struct chan *c = chan;
-  long j = (long)floor(((double)k - c->t2_phase) / (1.0 - c->t2_offset));
-  double tau = (double)k - bit_centre(c, 1, j);
-  if (tau < 0.0) tau += 1.0 - c->t2_offset;
-  return tau;
+  long j = (long)floor(((double)k - c->t2_phase) / (1.0 - c->t2_offset)) + 2;
+  while (bit_centre(c, 1, j) > (double)k) j--;
+  return (double)k - bit_centre(c, 1, j);
 }
 
 /* transition response tanh(2 acosh(sqrt 2) t / pw50), whose derivative is pw50 wide at half height */
@@ -218,7 +223,7 @@ static double position_error(const struct chan *c, int t, long i) {
 static double track_signal(const struct chan *c, int t, double time, int jittered) {
   double period = bit_period(c, t);
   double phase = t ? c->t2_phase : 0.0;
-  double reach = 8.0 * c->pw50 + 3.0;
+  double reach = 8.0 * c->pw50 + 3.0 + (t ? fabs(c->t2_step) : 0.0);
   double centre = (time - phase) / period;
   long lo = (long)floor(centre - reach / period);
   long hi = (long)ceil(centre + reach / period);

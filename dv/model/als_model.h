@@ -75,9 +75,10 @@ int als_mdl_det_bm(int rec_lo, int rec_hi, int bm_shift, unsigned tgt_own, unsig
 void *als_mdl_itr_create(void);
 void als_mdl_itr_free(void *h);
 void als_mdl_itr_config(void *h, int acq_kp, int acq_ki, int trk_kp, int trk_ki, int acq_len, unsigned preeq,
-                        int lock_thr);
+                        unsigned lock);
 void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, int ted_trk, int ted_trk_vld,
                        int *kind, int *bin, int *n, int *r1, int *r2, int *lock);
+void als_mdl_itr_pre2(void *h);
 int als_mdl_itr_tau(void *h);
 /* loop word of the latest cycle, in 2^-24 bit per bit */
 int als_mdl_itr_word(void *h);

@@ -43,7 +43,7 @@ void als_csr_reset(als_csr_t *r)
     r->loop = 0x004B295Du;
     r->preeq = 0x00004000u;
     r->lms = 10;
-    r->lock = 48;
+    r->lock = 0x10200430u;
     r->active = 0;
     r->bank_state[0] = ALS_BK_ACTIVE;
     r->bank_state[1] = ALS_BK_FREE;
@@ -83,6 +83,9 @@ void als_csr_loop_cfg(const als_csr_t *r, als_loop_cfg_t *cfg)
     cfg->preeq[1] = als_sext(r->preeq >> 8, 8);
     cfg->preeq[2] = als_sext(r->preeq >> 16, 8);
     cfg->lock_thr = r->lock & 255;
+    cfg->lock_down = (r->lock >> 8) & 15;
+    cfg->lock_on = (r->lock >> 16) & 63;
+    cfg->lock_off = (r->lock >> 24) & 63;
 }
 
 int als_csr_coef(const als_csr_t *r, int bank, int index) { return (int)als_asr(r->acc[bank][index], 8); }
@@ -489,7 +492,7 @@ void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t
         break;
     case 0x30:
         if (write)
-            r->lock = data & 255u;
+            r->lock = data & 0x3F3F0FFFu;
         *value = r->lock;
         break;
     case 0x40:

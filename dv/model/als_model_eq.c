@@ -163,7 +163,7 @@ void als_eq_front(als_model_t *m, int64_t c)
         m->dec2_prev = d;
         m->shape2_prev = shape;
     }
-    if (!o.acq && m->itr.in_read && m->itr.c0 == f->c0)
+    if (m->itr.in_read && m->itr.c0 == f->c0)
         als_loop_post(&m->itr.loop, &m->itr.cfg, c + ALS_LOOP_DLY_TRK, (int)als_sat(als_asr(ted + 16, 5), 11), 0);
 
     /* phase of every track-1 bit */

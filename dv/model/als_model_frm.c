@@ -132,6 +132,8 @@ static int framing(als_model_t *m, int t, int bit, int64_t c)
         if (tr->pre_count >= pre_det) {
             tr->state = ALS_FS_SYNC;
             tr->win_count = 0;
+            tr->pre_entry |= tr->missed;
+            tr->missed = 0;
         }
         break;
     case ALS_FS_SYNC:
@@ -148,6 +150,7 @@ static int framing(als_model_t *m, int t, int bit, int64_t c)
             als_csr_count(&m->csr, CNT_MISS1 + t, c, 1);
             tr->state = ALS_FS_PRE;
             tr->pre_count = 0;
+            tr->missed = 1;
             tr->kd_active = 0;
             tr->discard = 1;
             tr->drop_first++;
@@ -161,6 +164,7 @@ static int framing(als_model_t *m, int t, int bit, int64_t c)
             flags |= FLAG_LAST;
             tr->state = ALS_FS_PRE;
             tr->pre_count = 0;
+            tr->pre_entry = 1;
         }
         break;
     default:
@@ -194,6 +198,7 @@ static void track_start(als_track_t *tr)
     tr->d1 = 0;
     tr->d2 = 0;
     tr->kd_active = 0;
+    tr->missed = 0;
     memset(tr->hist_bit, 0, sizeof(tr->hist_bit));
     memset(tr->hist_kb, 0, sizeof(tr->hist_kb));
     memset(tr->hist_kv, 0, sizeof(tr->hist_kv));
@@ -507,6 +512,7 @@ void als_frm_back(als_model_t *m, int64_t c)
     }
     m->det.bm_shift = (int)((m->csr.det >> 8) & 15);
     n = 2 * (c - f->c0);
+    m->track[1].pre_entry = 0;
 
     /* loop decisions of bits n and n + 1 */
     for (lane = 0; lane < 2; lane++) {
@@ -557,6 +563,11 @@ void als_frm_back(als_model_t *m, int64_t c)
         ns = read_end(m, c, f->bank, steps, ns, last_step, last_data, 0);
         closing = 1;
     }
+    /* a track-2 preamble is acquired from ALS_LOOP_ACQ_START cycles after the sample that enters it, or
+       that finds it after a miss, unless the read ends first */
+    if (m->track[1].pre_entry && !closing && m->itr.in_read && m->itr.c0 == f->c0)
+        als_loop_acq_start(&m->itr.loop, c + ALS_LOOP_ACQ_START);
+
     for (i = 0; i < ns; i++)
         det_push(m, &steps[i]);
     m->read_steps += ns;

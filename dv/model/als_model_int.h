@@ -145,6 +145,10 @@ int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state,
                      int *e2);
 
 /* timing loop */
+#define ALS_ACQ_STARTS 32
+#define ALS_LOOP_ACQ_START 6
+#define ALS_LOCK_MAX 63
+
 typedef struct {
     int acq_kp;
     int acq_ki;
@@ -153,6 +157,9 @@ typedef struct {
     int acq_len;
     int preeq[3];
     int lock_thr;
+    int lock_down;
+    int lock_on;
+    int lock_off;
 } als_loop_cfg_t;
 
 typedef struct {
@@ -170,7 +177,9 @@ typedef struct {
     int64_t c0;
     int in_read;
     int lock;
-    int lock_run;
+    int lock_count;
+    int64_t acq_start[ALS_ACQ_STARTS];
+    int acq_starts;
     int err_acq[32];
     int err_acq_vld[32];
     int err_trk[32];
@@ -178,6 +187,7 @@ typedef struct {
 } als_loop_t;
 
 void als_loop_start(als_loop_t *l, int64_t c);
+void als_loop_acq_start(als_loop_t *l, int64_t c);
 void als_loop_post(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c_apply, int err, int acq);
 void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loop_slots_t *slots);
 int als_farrow(int xm1, int x0, int xp1, int xp2, int mu);
@@ -194,7 +204,6 @@ typedef struct {
     int r1[3];
     int r2[3];
     int ted_acq;
-    int acq;
 } als_itr_out_t;
 
 typedef struct {
@@ -330,6 +339,8 @@ typedef struct {
     int hist_bit[3];
     int hist_kb[3];
     int hist_kv[3];
+    int pre_entry;
+    int missed;
 } als_track_t;
 
 /* step pairing: loop decisions per track-1 bit, track-2 samples in emission order, and the one step

@@ -31,6 +31,27 @@ void als_loop_start(als_loop_t *l, int64_t c)
     l->tau = TAU_ONE >> 1;
     l->c0 = c;
     l->in_read = 1;
+    als_loop_acq_start(l, c);
+}
+
+/* acquisition interval from cycle c on */
+void als_loop_acq_start(als_loop_t *l, int64_t c)
+{
+    l->acq_start[l->acq_starts % ALS_ACQ_STARTS] = c;
+    l->acq_starts++;
+}
+
+/* an interval restarted within its length runs on from the later start */
+static int loop_acq_cycle(const als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c)
+{
+    int i;
+
+    for (i = l->acq_starts - 1; i >= 0 && i >= l->acq_starts - ALS_ACQ_STARTS; i--) {
+        int64_t start = l->acq_start[i % ALS_ACQ_STARTS];
+        if (start <= c)
+            return c < start + cfg->acq_len;
+    }
+    return 0;
 }
 
 void als_loop_post(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c_apply, int err, int acq)
@@ -50,9 +71,10 @@ void als_loop_post(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c_apply, in
 void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loop_slots_t *slots)
 {
     int slot = (int)(c & 31);
-    int64_t ea = l->err_acq_vld[slot] ? l->err_acq[slot] : 0;
-    int64_t et = l->err_trk_vld[slot] ? l->err_trk[slot] : 0;
-    int trk_vld = l->err_trk_vld[slot];
+    int acq_vld = l->err_acq_vld[slot] && loop_acq_cycle(l, cfg, c - ALS_LOOP_DLY_ACQ);
+    int trk_vld = l->err_trk_vld[slot] && !loop_acq_cycle(l, cfg, c - ALS_LOOP_DLY_TRK) && !acq_vld;
+    int64_t ea = acq_vld ? l->err_acq[slot] : 0;
+    int64_t et = trk_vld ? l->err_trk[slot] : 0;
     int64_t p;
     int64_t w;
     int lane;
@@ -68,17 +90,16 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     l->integ += ea * ((int64_t)1 << cfg->acq_ki) + et * ((int64_t)1 << cfg->trk_ki);
     l->integ = l->integ > I_MAX ? I_MAX : (l->integ < -I_MAX ? -I_MAX : l->integ);
 
-    /* lock */
+    /* lock count */
     if (trk_vld) {
-        if (et <= cfg->lock_thr && et >= -cfg->lock_thr) {
-            if (l->lock_run < 32)
-                l->lock_run++;
-            if (l->lock_run >= 32)
-                l->lock = 1;
-        } else {
-            l->lock_run = 0;
+        if (et <= cfg->lock_thr && et >= -cfg->lock_thr)
+            l->lock_count = l->lock_count < ALS_LOCK_MAX ? l->lock_count + 1 : ALS_LOCK_MAX;
+        else
+            l->lock_count = l->lock_count > cfg->lock_down ? l->lock_count - cfg->lock_down : 0;
+        if (l->lock_count >= cfg->lock_on)
+            l->lock = 1;
+        else if (l->lock_count <= cfg->lock_off)
             l->lock = 0;
-        }
     }
 
     /* track-1 bits of the cycle, lane 0 first */
@@ -202,8 +223,7 @@ void als_itr_finish(als_itr_t *it, int64_t c, als_itr_out_t *out)
         ted += (int64_t)zp * d - (int64_t)z * dp;
     }
     out->ted_acq = (int)als_sat(ted, 11);
-    out->acq = c - c0 < it->cfg.acq_len;
-    if (out->acq && it->in_read && it->c0 == c0)
+    if (it->in_read && it->c0 == c0)
         als_loop_post(&it->loop, &it->cfg, c + ALS_LOOP_DLY_ACQ, out->ted_acq, 1);
 }
 
@@ -225,6 +245,9 @@ static void loop_cfg_default(als_loop_cfg_t *cfg)
     cfg->preeq[1] = 64;
     cfg->preeq[2] = 0;
     cfg->lock_thr = 48;
+    cfg->lock_down = 4;
+    cfg->lock_on = 32;
+    cfg->lock_off = 16;
 }
 
 void *als_mdl_itr_create(void)
@@ -237,7 +260,7 @@ void *als_mdl_itr_create(void)
 void als_mdl_itr_free(void *h) { free(h); }
 
 void als_mdl_itr_config(void *h, int acq_kp, int acq_ki, int trk_kp, int trk_ki, int acq_len, unsigned preeq,
-                        int lock_thr)
+                        unsigned lock)
 {
     itr_unit_t *u = (itr_unit_t *)h;
 
@@ -249,7 +272,10 @@ void als_mdl_itr_config(void *h, int acq_kp, int acq_ki, int trk_kp, int trk_ki,
     u->it.cfg.preeq[0] = als_sext(preeq, 8);
     u->it.cfg.preeq[1] = als_sext(preeq >> 8, 8);
     u->it.cfg.preeq[2] = als_sext(preeq >> 16, 8);
-    u->it.cfg.lock_thr = lock_thr & 255;
+    u->it.cfg.lock_thr = (int)(lock & 255u);
+    u->it.cfg.lock_down = (int)((lock >> 8) & 15u);
+    u->it.cfg.lock_on = (int)((lock >> 16) & 63u);
+    u->it.cfg.lock_off = (int)((lock >> 24) & 63u);
 }
 
 void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, int ted_trk, int ted_trk_vld,
@@ -270,7 +296,7 @@ void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, 
     als_itr_finish(&u->it, c - 1, &o);
     if (o.n)
         u->ted_acq = o.ted_acq;
-    if (ted_trk_vld && rd && u->it.in_read && c - u->it.c0 >= u->it.cfg.acq_len)
+    if (ted_trk_vld && rd && u->it.in_read)
         als_loop_post(&u->it.loop, &u->it.cfg, c + ALS_LOOP_DLY_TRK, als_sext((uint32_t)ted_trk, 11), 0);
 
     *kind = o.kind[0] | (o.kind[1] << 2);
@@ -281,6 +307,15 @@ void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, 
         r2[i] = i < o.n ? o.r2[i] : 0;
     }
     *lock = u->it.loop.lock;
+}
+
+/* the track-2 framing entered preamble on a sample of intake cycle c, the last one passed in */
+void als_mdl_itr_pre2(void *h)
+{
+    itr_unit_t *u = (itr_unit_t *)h;
+
+    if (u->it.in_read)
+        als_loop_acq_start(&u->it.loop, u->cycle - 1 + ALS_LOOP_ACQ_START);
 }
 
 int als_mdl_itr_tau(void *h) { return (int)((itr_unit_t *)h)->it.loop.tau; }
