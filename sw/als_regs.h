@@ -35,7 +35,7 @@
 #define ALS_LOOP_RESET 0x004B295Du
 #define ALS_PREEQ_RESET 0x00004000u
 #define ALS_LMS_RESET 10u
-#define ALS_LOCK_RESET 48u
+#define ALS_LOCK_RESET 0x10200430u
 
 /* CTRL */
 #define ALS_CTRL_LMS_EN (1u << 0)
@@ -84,6 +84,8 @@
    (((trk_ki) & 0xFu) << 12) | (((acq_len) & 0x3FFu) << 16))
 #define ALS_PREEQ_VALUE(p0, p1, p2) \
   (((p0) & 0xFFu) | (((p1) & 0xFFu) << 8) | (((p2) & 0xFFu) << 16))
+#define ALS_LOCK_VALUE(thr, down, on, off) \
+  (((thr) & 0xFFu) | (((down) & 0xFu) << 8) | (((on) & 0x3Fu) << 16) | (((off) & 0x3Fu) << 24))
 
 /* coefficient banks */
 #define ALS_BANK0 0x1000u

@@ -68,12 +68,13 @@ import "DPI-C" function chandle als_mdl_itr_create();
 import "DPI-C" function void als_mdl_itr_free(input chandle h);
 import "DPI-C" function void als_mdl_itr_config(input chandle h, input int acq_kp, input int acq_ki,
                                                 input int trk_kp, input int trk_ki, input int acq_len,
-                                                input int unsigned preeq, input int lock_thr);
+                                                input int unsigned preeq, input int unsigned lock);
 import "DPI-C" function void als_mdl_itr_cycle(input chandle h, input int rd, input int x1_0, input int x1_1,
                                                input int x2_0, input int x2_1, input int ted_trk,
                                                input int ted_trk_vld, output int kind, output int bin,
                                                output int n, output int r1[3], output int r2[3],
                                                output int lock);
+import "DPI-C" function void als_mdl_itr_pre2(input chandle h);
 import "DPI-C" function int als_mdl_itr_tau(input chandle h);
 import "DPI-C" function int als_mdl_itr_word(input chandle h);
 import "DPI-C" function int als_mdl_itr_ted_acq(input chandle h);

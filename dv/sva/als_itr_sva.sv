@@ -19,7 +19,21 @@ module als_itr_sva (
     input logic [ 3:0] acq_kp,
     input logic [ 3:0] acq_ki,
     input logic [ 3:0] trk_kp,
-    input logic [ 3:0] trk_ki
+    input logic [ 3:0] trk_ki,
+    input logic        pre2,
+    input logic        read_start,
+    input logic [11:0] age_ahead,
+    input logic [ 9:0] acq_len,
+    input logic        acq_mode,
+    input logic        acq_apply,
+    input logic        trk_apply,
+    input logic        lock_count,
+    input logic        lock_inside,
+    input logic [ 5:0] lock_count_q,
+    input logic        lock_q,
+    input logic [ 3:0] lock_down,
+    input logic [ 5:0] lock_on,
+    input logic [ 5:0] lock_off
 );
 
   localparam int TAU_W = 28;
@@ -155,6 +169,71 @@ module als_itr_sva (
   a_phase_range :
   assert property (tau_value >= -3 * EIGHTH && tau_value < ONE + 3 * EIGHTH);
 
+  // acquisition intervals, counted up from each framing start
+  int since_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start <= 1 << 20;
+    end else if (read_start) begin
+      since_start <= 1 << 20;
+    end else if (pre2) begin
+      since_start <= 1;
+    end else if (since_start < (1 << 20)) begin
+      since_start <= since_start + 1;
+    end
+  end
+
+  logic acq_expect;
+
+  always_comb begin
+    acq_expect = int'(age_ahead) >= 10 && (int'(age_ahead) < int'(acq_len) + 10 ||
+        (pre2 && acq_len != 10'd0) || since_start < int'(acq_len));
+  end
+
+  a_acq_interval :
+  assert property (!read_start |-> acq_mode == acq_expect);
+
+  a_one_error_per_cycle :
+  assert property (!(acq_apply && trk_apply));
+
+  // lock count and its thresholds
+  a_lock_hold :
+  assert property (!lock_count && !read_start |=> $stable(lock_count_q) && $stable(lock_q));
+
+  a_lock_read_start :
+  assert property (read_start |=> lock_count_q == 6'd0 && !lock_q);
+
+  a_lock_up :
+  assert property (lock_count && lock_inside && !read_start |=> lock_count_q == ($past(
+      lock_count_q
+  ) == 6'd63 ? 6'd63 : $past(
+      lock_count_q
+  ) + 6'd1));
+
+  a_lock_down :
+  assert property (lock_count && !lock_inside && !read_start |=> int'(lock_count_q) == (int'($past(
+      lock_count_q
+  )) > int'($past(
+      lock_down
+  )) ? int'($past(
+      lock_count_q
+  )) - int'($past(
+      lock_down
+  )) : 0));
+
+  a_lock_set :
+  assert property (lock_count && !read_start ##1 lock_count_q >= lock_on |-> lock_q);
+
+  a_lock_clear :
+  assert property (lock_count && !read_start ##1 lock_count_q <= lock_off && lock_count_q < lock_on |-> !lock_q);
+
+  c_acq_restart :
+  cover property (pre2 && !read_start && since_start < int'(acq_len));
+
+  c_lock_fall :
+  cover property (lock_count && !read_start ##1 $fell(lock_q));
+
   c_slip2 :
   cover property (itr_rd_o && (itr_kind_o[1:0] == 2'd1 || itr_kind_o[3:2] == 2'd1));
 
@@ -170,25 +249,39 @@ module als_itr_sva (
 endmodule
 
 bind als_itr als_itr_sva u_als_itr_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .itr_kind_o(itr_kind_o),
-    .itr_bin_o (itr_bin_o),
-    .itr_r1_o  (itr_r1_o),
-    .itr_r2_o  (itr_r2_o),
-    .itr_rd_o  (itr_rd_o),
-    .itr_sor_o (itr_sor_o),
-    .rd_s4     (rd_s4),
-    .kind_s4   (kind_s4),
-    .count_s4  (count_s4),
-    .pick_s4   (pick_s4),
-    .pos_s4    (pos_s4),
-    .bin_s5    (bin_pipe[0]),
-    .w_s2      (w_s2),
-    .tau_q     (u_nco.tau_q),
-    .int_q     (u_loop.int_q),
-    .acq_kp    (csr_acq_kp_i),
-    .acq_ki    (csr_acq_ki_i),
-    .trk_kp    (csr_trk_kp_i),
-    .trk_ki    (csr_trk_ki_i)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .itr_kind_o  (itr_kind_o),
+    .itr_bin_o   (itr_bin_o),
+    .itr_r1_o    (itr_r1_o),
+    .itr_r2_o    (itr_r2_o),
+    .itr_rd_o    (itr_rd_o),
+    .itr_sor_o   (itr_sor_o),
+    .rd_s4       (rd_s4),
+    .kind_s4     (kind_s4),
+    .count_s4    (count_s4),
+    .pick_s4     (pick_s4),
+    .pos_s4      (pos_s4),
+    .bin_s5      (bin_pipe[0]),
+    .w_s2        (w_s2),
+    .tau_q       (u_nco.tau_q),
+    .int_q       (u_loop.int_q),
+    .acq_kp      (csr_acq_kp_i),
+    .acq_ki      (csr_acq_ki_i),
+    .trk_kp      (csr_trk_kp_i),
+    .trk_ki      (csr_trk_ki_i),
+    .pre2        (u_loop.pre_q),
+    .read_start  (u_loop.read_start),
+    .age_ahead   (u_loop.age_ahead),
+    .acq_len     (csr_acq_len_i),
+    .acq_mode    (u_loop.acq_mode),
+    .acq_apply   (u_loop.acq_apply),
+    .trk_apply   (u_loop.trk_apply),
+    .lock_count  (u_loop.lock_count),
+    .lock_inside (u_loop.lock_inside),
+    .lock_count_q(u_loop.count_q),
+    .lock_q      (u_loop.lock_q),
+    .lock_down   (csr_lock_down_i),
+    .lock_on     (csr_lock_on_i),
+    .lock_off    (csr_lock_off_i)
 );

@@ -33,6 +33,9 @@ module als_csr (
     output wire [ 9:0] csr_acq_len_o,
     output wire [23:0] csr_preeq_o,
     output wire [ 7:0] csr_lock_thr_o,
+    output wire [ 3:0] csr_lock_down_o,
+    output wire [ 5:0] csr_lock_on_o,
+    output wire [ 5:0] csr_lock_off_o,
 
     // framing
     output wire [ 9:0] csr_pre_det_o,
@@ -97,6 +100,7 @@ module als_csr (
   localparam [31:0] SYNC_RESET = 32'h1ACF_FC1D;
   localparam [31:0] DET_RESET = 32'h0000_0408;
   localparam [31:0] LOOP_RESET = 32'h004B_295D;
+  localparam [31:0] LOCK_RESET = 32'h1020_0430;
   localparam [31:0] PREEQ_RESET = 32'h0000_4000;
   localparam integer NN_NUM = ALS_NN_W_NUM + ALS_NN_B_NUM;
   localparam integer STICKY_W = 15;
@@ -138,7 +142,7 @@ module als_csr (
   reg  [        25:0] loop_q;
   reg  [        23:0] preeq_q;
   reg  [         3:0] lms_mu_q;
-  reg  [         7:0] lock_thr_q;
+  reg  [        31:0] lock_q;
   reg  [        31:0] tgt_own_q                                   [         0:1];
   reg  [        31:0] tgt_cross_q                                 [         0:1];
   reg  [         7:0] nn_q                                        [0:2*NN_NUM-1];
@@ -270,7 +274,7 @@ module als_csr (
       A_LOOP: reg_rdata_s0 = {6'd0, loop_q};
       A_PREEQ: reg_rdata_s0 = {8'd0, preeq_q};
       A_LMS: reg_rdata_s0 = {28'd0, lms_mu_q};
-      A_LOCK: reg_rdata_s0 = {24'd0, lock_thr_q};
+      A_LOCK: reg_rdata_s0 = lock_q;
       A_SATCNT1: reg_rdata_s0 = {16'd0, sat_cnt1_q};
       A_SATCNT2: reg_rdata_s0 = {16'd0, sat_cnt2_q};
       A_MISSCNT1: reg_rdata_s0 = {16'd0, miss_cnt1_q};
@@ -347,17 +351,17 @@ module als_csr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lms_en_q   <= 1'b0;
-      lms_kd_q   <= 1'b0;
-      latency_q  <= ALS_LATENCY_DEFAULT[9:0];
-      frame_q    <= FRAME_RESET;
-      sync1_q    <= SYNC_RESET;
-      sync2_q    <= SYNC_RESET;
-      det_q      <= DET_RESET[11:0];
-      loop_q     <= LOOP_RESET[25:0];
-      preeq_q    <= PREEQ_RESET[23:0];
-      lms_mu_q   <= 4'd10;
-      lock_thr_q <= 8'd48;
+      lms_en_q  <= 1'b0;
+      lms_kd_q  <= 1'b0;
+      latency_q <= ALS_LATENCY_DEFAULT[9:0];
+      frame_q   <= FRAME_RESET;
+      sync1_q   <= SYNC_RESET;
+      sync2_q   <= SYNC_RESET;
+      det_q     <= DET_RESET[11:0];
+      loop_q    <= LOOP_RESET[25:0];
+      preeq_q   <= PREEQ_RESET[23:0];
+      lms_mu_q  <= 4'd10;
+      lock_q    <= LOCK_RESET;
     end else if (wr_reg) begin
       case (addr_s0)
         A_CTRL: begin
@@ -372,7 +376,7 @@ module als_csr (
         A_LOOP: loop_q <= pwdata_i[25:0];
         A_PREEQ: preeq_q <= pwdata_i[23:0];
         A_LMS: lms_mu_q <= pwdata_i[3:0];
-        A_LOCK: lock_thr_q <= pwdata_i[7:0];
+        A_LOCK: lock_q <= {2'd0, pwdata_i[29:24], 2'd0, pwdata_i[21:16], 4'd0, pwdata_i[11:0]};
         default: ;
       endcase
     end
@@ -580,7 +584,10 @@ module als_csr (
   assign csr_trk_ki_o = loop_q[15:12];
   assign csr_acq_len_o = loop_q[25:16];
   assign csr_preeq_o = preeq_q;
-  assign csr_lock_thr_o = lock_thr_q;
+  assign csr_lock_thr_o = lock_q[7:0];
+  assign csr_lock_down_o = lock_q[11:8];
+  assign csr_lock_on_o = lock_q[21:16];
+  assign csr_lock_off_o = lock_q[29:24];
   assign csr_pre_det_o = frame_q[9:0];
   assign csr_sync_win_o = frame_q[25:16];
   assign csr_sync_tol_o = frame_q[30:28];

@@ -41,6 +41,7 @@ module als_frm (
     output wire        frm_lms_bank_o,
     output wire        frm_ted_vld_o,
     output wire [10:0] frm_ted_o,
+    output wire        frm_pre2_o,
 
     output wire [ 1:0] frm_step_vld_o,
     output wire [93:0] frm_step_o,
@@ -273,6 +274,10 @@ module als_frm (
   wire found1_s3;
   /* verilator lint_on UNUSEDSIGNAL */
   wire found2_s3;
+  // only track 2 has a timing loop to reacquire
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pre1_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   als_frm_sync #(
       .LANES(2)
@@ -296,6 +301,7 @@ module als_frm (
       .miss_s3_o   (miss1_s3),
       .trunc_s3_o  (trunc1_s3),
       .found_s3_o  (found1_s3),
+      .pre_s3_o    (pre1_s3),
       .fs_o        (frm_fs1_o)
   );
 
@@ -321,6 +327,7 @@ module als_frm (
       .miss_s3_o   (miss2_s3),
       .trunc_s3_o  (trunc2_s3),
       .found_s3_o  (found2_s3),
+      .pre_s3_o    (frm_pre2_o),
       .fs_o        (frm_fs2_o)
   );
 

@@ -24,6 +24,7 @@ module als_frm_sync #(
     output reg             miss_s3_o,
     output reg             trunc_s3_o,
     output reg             found_s3_o,
+    output reg             pre_s3_o,
     output reg [      1:0] fs_o
 );
 
@@ -47,6 +48,7 @@ module als_frm_sync #(
   reg [1:0] state_q;
   reg [CNT_W-1:0] left_q;
   reg count_zero_q;
+  reg missed_q;
 
   // mark windows and preamble pattern per bit
   reg [HIST_W-1:0] hist_base;
@@ -150,6 +152,8 @@ module als_frm_sync #(
   reg miss;
   reg found;
   reg trunc;
+  reg missed;
+  reg pre;
   wire [LANES:0] vld_next = {1'b0, vld_s2_q};
   always @* begin
     state = sor_s2_q ? ALS_FS_PRE : state_q;
@@ -162,6 +166,8 @@ module als_frm_sync #(
     miss = 1'b0;
     found = 1'b0;
     trunc = 1'b0;
+    missed = missed_q && !sor_s2_q;
+    pre = 1'b0;
     for (n = 0; n < LANES; n = n + 1) begin
       at_pre  = on_base ? base_reach[step+1'b1] : fresh_pre[fresh+1'b1];
       at_win  = on_base ? base_reach[step+1'b1] : fresh_win[fresh+1'b1];
@@ -178,6 +184,8 @@ module als_frm_sync #(
               state   = ALS_FS_SYNC;
               on_base = 1'b0;
               fresh   = 2'd0;
+              pre     = pre || missed;
+              missed  = 1'b0;
             end else if (on_base) begin
               step = step + 1'b1;
             end else if (pat_s2_q[n]) begin
@@ -189,6 +197,7 @@ module als_frm_sync #(
               state = match_s2_q[n] ? ALS_FS_DATA : ALS_FS_PRE;
               found = match_s2_q[n];
               miss = !match_s2_q[n];
+              missed = missed || !match_s2_q[n];
               on_base = 1'b0;
               fresh = 2'd0;
             end else if (on_base) begin
@@ -205,6 +214,7 @@ module als_frm_sync #(
               state   = ALS_FS_PRE;
               on_base = 1'b0;
               fresh   = 2'd0;
+              pre     = 1'b1;
             end else if (on_base) begin
               step = step + 1'b1;
             end else begin
@@ -242,6 +252,8 @@ module als_frm_sync #(
       state = ALS_FS_IDLE;
       left = {CNT_W{1'b0}};
       count_zero = 1'b1;
+      missed = 1'b0;
+      pre = 1'b0;
     end
   end
 
@@ -256,6 +268,8 @@ module als_frm_sync #(
       miss_s3_o <= 1'b0;
       trunc_s3_o <= 1'b0;
       found_s3_o <= 1'b0;
+      missed_q <= 1'b0;
+      pre_s3_o <= 1'b0;
       fs_o <= ALS_FS_IDLE;
     end else begin
       state_q <= state;
@@ -267,6 +281,8 @@ module als_frm_sync #(
       miss_s3_o <= miss;
       trunc_s3_o <= trunc;
       found_s3_o <= found;
+      missed_q <= missed;
+      pre_s3_o <= pre;
       fs_o <= state_q;
     end
   end

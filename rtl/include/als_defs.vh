@@ -32,6 +32,7 @@ localparam integer ALS_BIN_W = 4;
 localparam integer ALS_TED_W = 11;
 localparam integer ALS_LOOP_DLY_ACQ = 10;
 localparam integer ALS_LOOP_DLY_TRK = 16;
+localparam integer ALS_LOOP_ACQ_START = 6;
 localparam integer ALS_LOOP_W_MAX = (1 << (ALS_TAU_FRAC - 2)) - 1;
 
 // fixed pipeline offsets
@@ -42,6 +43,7 @@ localparam integer ALS_FRONT_LAT = ALS_INTAKE_LAT + ALS_ITR_LAT + ALS_FIR_LAT;
 localparam integer ALS_FRM_DEC_LAT = 3;
 localparam integer ALS_FRM_LMS_LAT = 6;
 localparam integer ALS_FRM_TED_LAT = 4;
+localparam integer ALS_FRM_PRE_LAT = 3;
 localparam integer ALS_LMS_DLY = 16;
 localparam integer ALS_LMS_PERIOD = 4;
 localparam integer ALS_TE_LAT = 18;

@@ -15,9 +15,13 @@ module als_itr (
     input wire [ 9:0] csr_acq_len_i,
     input wire [23:0] csr_preeq_i,
     input wire [ 7:0] csr_lock_thr_i,
+    input wire [ 3:0] csr_lock_down_i,
+    input wire [ 5:0] csr_lock_on_i,
+    input wire [ 5:0] csr_lock_off_i,
 
     input wire        frm_ted_vld_i,
     input wire [10:0] frm_ted_i,
+    input wire        frm_pre2_i,
 
     output wire [ 3:0] itr_kind_o,
     output wire [ 7:0] itr_bin_o,
@@ -73,21 +77,25 @@ module als_itr (
   wire                 lock_s3;
 
   als_itr_loop u_loop (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .eq_xrd_i      (eq_xrd_i),
-      .eq_xsor_i     (eq_xsor_i),
-      .csr_acq_kp_i  (csr_acq_kp_i),
-      .csr_acq_ki_i  (csr_acq_ki_i),
-      .csr_trk_kp_i  (csr_trk_kp_i),
-      .csr_trk_ki_i  (csr_trk_ki_i),
-      .csr_acq_len_i (csr_acq_len_i),
-      .csr_lock_thr_i(csr_lock_thr_i),
-      .frm_ted_vld_i (frm_ted_vld_i),
-      .frm_ted_i     (frm_ted_i),
-      .ted_acq_s10_i (ted_acq_s10),
-      .itr_w_s2_o    (w_s2),
-      .itr_lock_s3_o (lock_s3)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .eq_xrd_i       (eq_xrd_i),
+      .eq_xsor_i      (eq_xsor_i),
+      .csr_acq_kp_i   (csr_acq_kp_i),
+      .csr_acq_ki_i   (csr_acq_ki_i),
+      .csr_trk_kp_i   (csr_trk_kp_i),
+      .csr_trk_ki_i   (csr_trk_ki_i),
+      .csr_acq_len_i  (csr_acq_len_i),
+      .csr_lock_thr_i (csr_lock_thr_i),
+      .csr_lock_down_i(csr_lock_down_i),
+      .csr_lock_on_i  (csr_lock_on_i),
+      .csr_lock_off_i (csr_lock_off_i),
+      .frm_ted_vld_i  (frm_ted_vld_i),
+      .frm_ted_i      (frm_ted_i),
+      .frm_pre2_i     (frm_pre2_i),
+      .ted_acq_s10_i  (ted_acq_s10),
+      .itr_w_s2_o     (w_s2),
+      .itr_lock_s3_o  (lock_s3)
   );
 
   wire [            3:0] kind_s4;

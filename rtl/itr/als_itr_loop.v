@@ -11,9 +11,13 @@ module als_itr_loop (
     input wire [3:0] csr_trk_ki_i,
     input wire [9:0] csr_acq_len_i,
     input wire [7:0] csr_lock_thr_i,
+    input wire [3:0] csr_lock_down_i,
+    input wire [5:0] csr_lock_on_i,
+    input wire [5:0] csr_lock_off_i,
 
     input wire        frm_ted_vld_i,
     input wire [10:0] frm_ted_i,
+    input wire        frm_pre2_i,
     input wire [10:0] ted_acq_s10_i,
 
     output reg  [27:0] itr_w_s2_o,
@@ -40,7 +44,10 @@ module als_itr_loop (
   localparam signed [SUM_W-1:0] W_MIN = W_FLOOR[SUM_W-1:0];
   localparam signed [ALS_TAU_W-1:0] W_MAX_T = ALS_LOOP_W_MAX[ALS_TAU_W-1:0];
   localparam signed [ALS_TAU_W-1:0] W_MIN_T = W_FLOOR[ALS_TAU_W-1:0];
-  localparam [5:0] LOCK_RUN = 6'd32;
+  localparam integer LEN_W = 10;
+  localparam integer MODE_DLY = ALS_LOOP_DLY_TRK - ALS_LOOP_DLY_ACQ;
+  localparam integer COUNT_W = 6;
+  localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   // read age of the last intake seen on the port, plus three
   reg  [AGE_W-1:0] ahead_q;
@@ -61,10 +68,42 @@ module als_itr_loop (
   // The flags of intake p reach the port only at p+2, so the error for intake p is chosen from the
   // age of intake p-2 plus two. The guess can be wrong only in the first two cycles of a read, whose
   // loop words are forced to zero later, here for the integrator and in als_itr_nco for w.
-  wire [AGE_W-1:0] acq_len = {{(AGE_W - 10) {1'b0}}, csr_acq_len_i};
+  wire [AGE_W-1:0] acq_len = {{(AGE_W - LEN_W) {1'b0}}, csr_acq_len_i};
   wire [AGE_W-1:0] age_ahead = eq_xsor_i ? AGE_TWO : ahead_q;
-  wire acq_apply = eq_xrd_i && age_ahead >= ACQ_DLY && age_ahead < acq_len + ACQ_DLY;
-  wire trk_apply = eq_xrd_i && frm_ted_vld_i && age_ahead >= acq_len + TRK_DLY;
+  wire read_start = eq_xrd_i && eq_xsor_i;
+
+  // acquisition intervals
+  // A framing start reaches the loop one cycle after frm_pre2 and marks the intake whose acquisition
+  // error arrives in that cycle, ALS_LOOP_ACQ_START after the deciding sample. Later intakes of the
+  // interval are counted down in acq_left_q, and a start while one runs reloads it.
+  reg pre_q;
+  reg [LEN_W-1:0] acq_left_q;
+  reg [MODE_DLY-1:0] mode_q;
+  wire len_zero = csr_acq_len_i == {LEN_W{1'b0}};
+  wire acq_restart = pre_q && !len_zero;
+  wire acq_first = age_ahead < acq_len + ACQ_DLY;
+  wire acq_mode = age_ahead >= ACQ_DLY && (acq_first || acq_restart || acq_left_q != {LEN_W{1'b0}});
+  wire trk_mode = frm_ted_vld_i && age_ahead >= TRK_DLY && !mode_q[MODE_DLY-1] && !acq_mode;
+  wire acq_apply = eq_xrd_i && acq_mode;
+  wire trk_apply = eq_xrd_i && trk_mode;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_q      <= 1'b0;
+      acq_left_q <= {LEN_W{1'b0}};
+      mode_q     <= {MODE_DLY{1'b0}};
+    end else begin
+      pre_q  <= frm_pre2_i && !read_start;
+      mode_q <= {mode_q[MODE_DLY-2:0], acq_mode};
+      if (read_start) begin
+        acq_left_q <= {LEN_W{1'b0}};
+      end else if (acq_restart) begin
+        acq_left_q <= csr_acq_len_i - 1'b1;
+      end else if (acq_left_q != {LEN_W{1'b0}}) begin
+        acq_left_q <= acq_left_q - 1'b1;
+      end
+    end
+  end
 
   // error and gains of the cycle
   wire [ALS_TED_W-1:0] err = acq_apply ? ted_acq_s10_i : (trk_apply ? frm_ted_i : {ALS_TED_W{1'b0}});
@@ -117,46 +156,60 @@ module als_itr_loop (
     end
   end
 
-  // lock, judged two cycles late on the exact read age
+  // lock count, judged two cycles late on the exact read age
   reg [ALS_TED_W-1:0] ted_s1;
   reg [ALS_TED_W-1:0] ted_s2;
-  reg                 ted_vld_s1;
-  reg                 ted_vld_s2;
-  reg [          5:0] run_q;
+  reg                 trk_s1;
+  reg                 trk_s2;
+  reg [  COUNT_W-1:0] count_q;
+  reg                 lock_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ted_s1     <= {ALS_TED_W{1'b0}};
-      ted_s2     <= {ALS_TED_W{1'b0}};
-      ted_vld_s1 <= 1'b0;
-      ted_vld_s2 <= 1'b0;
+      ted_s1 <= {ALS_TED_W{1'b0}};
+      ted_s2 <= {ALS_TED_W{1'b0}};
+      trk_s1 <= 1'b0;
+      trk_s2 <= 1'b0;
     end else begin
-      ted_s1     <= frm_ted_i;
-      ted_s2     <= ted_s1;
-      ted_vld_s1 <= frm_ted_vld_i;
-      ted_vld_s2 <= ted_vld_s1;
+      ted_s1 <= frm_ted_i;
+      ted_s2 <= ted_s1;
+      trk_s1 <= trk_mode;
+      trk_s2 <= trk_s1;
     end
   end
 
   wire signed [ALS_TED_W:0] ted_value = {ted_s2[ALS_TED_W-1], ted_s2};
   wire signed [ALS_TED_W:0] lock_thr = {{(ALS_TED_W - 7) {1'b0}}, csr_lock_thr_i};
-  wire lock_count = eq_xrd_i && ted_vld_s2 && age_port >= acq_len + TRK_DLY;
+  wire lock_count = eq_xrd_i && trk_s2 && age_port >= TRK_DLY;
   wire lock_inside = ted_value <= lock_thr && ted_value >= -lock_thr;
+  wire [COUNT_W-1:0] lock_down = {{(COUNT_W - 4) {1'b0}}, csr_lock_down_i};
+  reg [COUNT_W-1:0] count_next;
+
+  always @(*) begin
+    if (lock_inside) begin
+      count_next = count_q == COUNT_MAX ? COUNT_MAX : count_q + 1'b1;
+    end else begin
+      count_next = count_q > lock_down ? count_q - lock_down : {COUNT_W{1'b0}};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q <= 6'd0;
-    end else if (eq_xrd_i && eq_xsor_i) begin
-      run_q <= 6'd0;
+      count_q <= {COUNT_W{1'b0}};
+      lock_q  <= 1'b0;
+    end else if (read_start) begin
+      count_q <= {COUNT_W{1'b0}};
+      lock_q  <= 1'b0;
     end else if (lock_count) begin
-      if (!lock_inside) begin
-        run_q <= 6'd0;
-      end else if (run_q != LOCK_RUN) begin
-        run_q <= run_q + 1'b1;
+      count_q <= count_next;
+      if (count_next >= csr_lock_on_i) begin
+        lock_q <= 1'b1;
+      end else if (count_next <= csr_lock_off_i) begin
+        lock_q <= 1'b0;
       end
     end
   end
 
-  assign itr_lock_s3_o = run_q == LOCK_RUN;
+  assign itr_lock_s3_o = lock_q;
 
 endmodule

@@ -69,6 +69,9 @@ module als_top (
   wire [9:0] csr_acq_len;
   wire [23:0] csr_preeq;
   wire [7:0] csr_lock_thr;
+  wire [3:0] csr_lock_down;
+  wire [5:0] csr_lock_on;
+  wire [5:0] csr_lock_off;
   wire [9:0] csr_pre_det;
   wire [9:0] csr_sync_win;
   wire [2:0] csr_sync_tol;
@@ -111,6 +114,7 @@ module als_top (
   wire frm_lms_bank;
   wire frm_ted_vld;
   wire [10:0] frm_ted;
+  wire frm_pre2;
 
   // steps and llrs
   wire [1:0] frm_step_vld;
@@ -204,6 +208,9 @@ module als_top (
       .csr_acq_len_o   (csr_acq_len),
       .csr_preeq_o     (csr_preeq),
       .csr_lock_thr_o  (csr_lock_thr),
+      .csr_lock_down_o (csr_lock_down),
+      .csr_lock_on_o   (csr_lock_on),
+      .csr_lock_off_o  (csr_lock_off),
       .csr_pre_det_o   (csr_pre_det),
       .csr_sync_win_o  (csr_sync_win),
       .csr_sync_tol_o  (csr_sync_tol),
@@ -298,30 +305,34 @@ module als_top (
   );
 
   als_itr u_itr (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .eq_x1_i       (eq_x1),
-      .eq_x2_i       (eq_x2),
-      .eq_xrd_i      (eq_xrd),
-      .eq_xsor_i     (eq_xsor),
-      .eq_xbank_i    (eq_xbank),
-      .csr_acq_kp_i  (csr_acq_kp),
-      .csr_acq_ki_i  (csr_acq_ki),
-      .csr_trk_kp_i  (csr_trk_kp),
-      .csr_trk_ki_i  (csr_trk_ki),
-      .csr_acq_len_i (csr_acq_len),
-      .csr_preeq_i   (csr_preeq),
-      .csr_lock_thr_i(csr_lock_thr),
-      .frm_ted_vld_i (frm_ted_vld),
-      .frm_ted_i     (frm_ted),
-      .itr_kind_o    (itr_kind),
-      .itr_bin_o     (itr_bin),
-      .itr_r1_o      (itr_r1),
-      .itr_r2_o      (itr_r2),
-      .itr_rd_o      (itr_rd),
-      .itr_sor_o     (itr_sor),
-      .itr_bank_o    (itr_bank),
-      .itr_lock_o    (itr_lock)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .eq_x1_i        (eq_x1),
+      .eq_x2_i        (eq_x2),
+      .eq_xrd_i       (eq_xrd),
+      .eq_xsor_i      (eq_xsor),
+      .eq_xbank_i     (eq_xbank),
+      .csr_acq_kp_i   (csr_acq_kp),
+      .csr_acq_ki_i   (csr_acq_ki),
+      .csr_trk_kp_i   (csr_trk_kp),
+      .csr_trk_ki_i   (csr_trk_ki),
+      .csr_acq_len_i  (csr_acq_len),
+      .csr_preeq_i    (csr_preeq),
+      .csr_lock_thr_i (csr_lock_thr),
+      .csr_lock_down_i(csr_lock_down),
+      .csr_lock_on_i  (csr_lock_on),
+      .csr_lock_off_i (csr_lock_off),
+      .frm_ted_vld_i  (frm_ted_vld),
+      .frm_ted_i      (frm_ted),
+      .frm_pre2_i     (frm_pre2),
+      .itr_kind_o     (itr_kind),
+      .itr_bin_o      (itr_bin),
+      .itr_r1_o       (itr_r1),
+      .itr_r2_o       (itr_r2),
+      .itr_rd_o       (itr_rd),
+      .itr_sor_o      (itr_sor),
+      .itr_bank_o     (itr_bank),
+      .itr_lock_o     (itr_lock)
   );
 
   als_frm u_frm (
@@ -361,6 +372,7 @@ module als_top (
       .frm_lms_bank_o(frm_lms_bank),
       .frm_ted_vld_o (frm_ted_vld),
       .frm_ted_o     (frm_ted),
+      .frm_pre2_o    (frm_pre2),
       .frm_step_vld_o(frm_step_vld),
       .frm_step_o    (frm_step),
       .det_vld_i     (det_vld),

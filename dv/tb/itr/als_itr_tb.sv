@@ -5,6 +5,9 @@ module als_itr_tb;
   // cycles from an intake's samples on the unit port to its outputs and to its tracking error
   localparam int LAT = 6;
   localparam int TED_LAT = 14;
+  localparam int PRE_LAT = 13;
+  localparam int PRE_END_GUARD = 8;
+  localparam int unsigned LOCK_RESET = 32'h1020_0430;
   localparam int ERROR_PRINT_LIMIT = 30;
   localparam real PI = 3.14159265358979;
   localparam int W_MAX = (1 << 22) - 1;
@@ -34,7 +37,8 @@ module als_itr_tb;
     int          trk_ki;
     int          acq_len;
     int unsigned preeq;
-    int          lock_thr;
+    int unsigned lock;
+    int          pre_per_mille;
     sample_src_e samples;
     real         offset;
     real         amplitude;
@@ -70,6 +74,10 @@ module als_itr_tb;
   logic [ 9:0] acq_len;
   logic [23:0] preeq;
   logic [ 7:0] lock_thr;
+  logic [ 3:0] lock_down;
+  logic [ 5:0] lock_on;
+  logic [ 5:0] lock_off;
+  logic        pre2;
   logic        ted_vld;
   logic [10:0] ted;
   logic [ 3:0] itr_kind;
@@ -82,30 +90,34 @@ module als_itr_tb;
   logic        itr_lock;
 
   als_itr u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .eq_x1_i       (eq_x1),
-      .eq_x2_i       (eq_x2),
-      .eq_xrd_i      (eq_xrd),
-      .eq_xsor_i     (eq_xsor),
-      .eq_xbank_i    (eq_xbank),
-      .csr_acq_kp_i  (acq_kp),
-      .csr_acq_ki_i  (acq_ki),
-      .csr_trk_kp_i  (trk_kp),
-      .csr_trk_ki_i  (trk_ki),
-      .csr_acq_len_i (acq_len),
-      .csr_preeq_i   (preeq),
-      .csr_lock_thr_i(lock_thr),
-      .frm_ted_vld_i (ted_vld),
-      .frm_ted_i     (ted),
-      .itr_kind_o    (itr_kind),
-      .itr_bin_o     (itr_bin),
-      .itr_r1_o      (itr_r1),
-      .itr_r2_o      (itr_r2),
-      .itr_rd_o      (itr_rd),
-      .itr_sor_o     (itr_sor),
-      .itr_bank_o    (itr_bank),
-      .itr_lock_o    (itr_lock)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .eq_x1_i        (eq_x1),
+      .eq_x2_i        (eq_x2),
+      .eq_xrd_i       (eq_xrd),
+      .eq_xsor_i      (eq_xsor),
+      .eq_xbank_i     (eq_xbank),
+      .csr_acq_kp_i   (acq_kp),
+      .csr_acq_ki_i   (acq_ki),
+      .csr_trk_kp_i   (trk_kp),
+      .csr_trk_ki_i   (trk_ki),
+      .csr_acq_len_i  (acq_len),
+      .csr_preeq_i    (preeq),
+      .csr_lock_thr_i (lock_thr),
+      .csr_lock_down_i(lock_down),
+      .csr_lock_on_i  (lock_on),
+      .csr_lock_off_i (lock_off),
+      .frm_ted_vld_i  (ted_vld),
+      .frm_ted_i      (ted),
+      .frm_pre2_i     (pre2),
+      .itr_kind_o     (itr_kind),
+      .itr_bin_o      (itr_bin),
+      .itr_r1_o       (itr_r1),
+      .itr_r2_o       (itr_r2),
+      .itr_rd_o       (itr_rd),
+      .itr_sor_o      (itr_sor),
+      .itr_bank_o     (itr_bank),
+      .itr_lock_o     (itr_lock)
   );
 
   initial clk = 1'b0;
@@ -135,6 +147,7 @@ module als_itr_tb;
   int s_x2[][2];
   int s_ted[];
   int s_tedv[];
+  int s_pre[];
 
   // expected outputs per intake cycle
   int e_kind[];
@@ -196,6 +209,7 @@ module als_itr_tb;
     s_x2 = new[n];
     s_ted = new[n];
     s_tedv = new[n];
+    s_pre = new[n];
     e_kind = new[n];
     e_bin = new[n];
     e_n = new[n];
@@ -269,7 +283,7 @@ module als_itr_tb;
     // model run; the tracking error may depend on the model's own phase, as a real detector's would
     model = als_mdl_itr_create();
     als_mdl_itr_config(model, tc.acq_kp, tc.acq_ki, tc.trk_kp, tc.trk_ki, tc.acq_len, tc.preeq,
-                       tc.lock_thr);
+                       tc.lock);
     true_phase = 0.5;
     pulse_sign = -1;
     word_clamped = 0;
@@ -306,10 +320,15 @@ module als_itr_tb;
         if (rd != 0) true_phase = true_phase + 2.0 * tc.offset;
         s_ted[c]  = err;
         s_tedv[c] = vld;
+        // framing starts only where a read runs on for the start latency, as the read gate gap ensures
+        s_pre[c]  = int'(rd != 0 && rng_range(0, 999) < tc.pre_per_mille);
+        for (int i = 1; i <= PRE_END_GUARD; i++)
+        if (c + i >= n || s_rd[c+i] == 0 || s_sor[c+i] != 0) s_pre[c] = 0;
       end
 
       als_mdl_itr_cycle(model, rd, wrap_sample(x1_0), wrap_sample(x1_1), wrap_sample(x2_0),
                         wrap_sample(x2_1), err & 2047, vld, kind, bin, count, r1, r2, lock);
+      if (c < n && s_pre[c] != 0) als_mdl_itr_pre2(model);
       if (c < n) e_lock[c] = lock;
       if (rd != 0) begin
         int word = als_mdl_itr_word(model);
@@ -355,21 +374,25 @@ module als_itr_tb;
 
     build_case(tc);
 
-    acq_kp   = 4'(tc.acq_kp);
-    acq_ki   = 4'(tc.acq_ki);
-    trk_kp   = 4'(tc.trk_kp);
-    trk_ki   = 4'(tc.trk_ki);
-    acq_len  = 10'(tc.acq_len);
-    preeq    = tc.preeq[23:0];
-    lock_thr = 8'(tc.lock_thr);
-    eq_x1    = '0;
-    eq_x2    = '0;
-    eq_xrd   = 1'b0;
-    eq_xsor  = 1'b0;
-    eq_xbank = 1'b0;
-    ted      = '0;
-    ted_vld  = 1'b0;
-    rst_n    = 1'b0;
+    acq_kp    = 4'(tc.acq_kp);
+    acq_ki    = 4'(tc.acq_ki);
+    trk_kp    = 4'(tc.trk_kp);
+    trk_ki    = 4'(tc.trk_ki);
+    acq_len   = 10'(tc.acq_len);
+    preeq     = tc.preeq[23:0];
+    lock_thr  = tc.lock[7:0];
+    lock_down = tc.lock[11:8];
+    lock_on   = tc.lock[21:16];
+    lock_off  = tc.lock[29:24];
+    pre2      = 1'b0;
+    eq_x1     = '0;
+    eq_x2     = '0;
+    eq_xrd    = 1'b0;
+    eq_xsor   = 1'b0;
+    eq_xbank  = 1'b0;
+    ted       = '0;
+    ted_vld   = 1'b0;
+    rst_n     = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -463,6 +486,8 @@ module als_itr_tb;
         ted     = '0;
         ted_vld = 1'b0;
       end
+      c = t - PRE_LAT;
+      pre2 = c >= 0 && c < n && s_pre[c] != 0;
       @(negedge clk);
     end
     rst_n = 1'b1;
@@ -494,7 +519,8 @@ module als_itr_tb;
     tc.trk_ki = 3;
     tc.acq_len = 200;
     tc.preeq = 32'h0000_4000;
-    tc.lock_thr = 48;
+    tc.lock = LOCK_RESET;
+    tc.pre_per_mille = 0;
     tc.samples = SRC_RANDOM;
     tc.offset = 0.0;
     tc.amplitude = 40.0;
@@ -600,9 +626,48 @@ module als_itr_tb;
       tc.acq_len = 0;
       tc.outlier_per_mille = 5;
       tc.vld_drop_per_mille = 100;
-      tc.lock_thr = 40;
+      tc.lock = (LOCK_RESET & ~32'hFF) | 40;
       tc.read_min = 200;
       tc.read_max = 1200;
+      tc.want_lock = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // acquisition restarted from the framing within reads, tracking in between
+      tc = base_case("reacq_closed", seed + 14);
+      tc.ted = TED_CLOSED;
+      tc.ted_span = 256;
+      tc.offset = 2.0e-3;
+      tc.acq_len = 75;
+      tc.acq_kp = 6;
+      tc.acq_ki = 0;
+      tc.pre_per_mille = 4;
+      tc.want_lock = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // starts close together, so that intervals restart and error modes meet at both ends
+      tc = base_case("reacq_restart", seed + 15);
+      tc.ted = TED_RANDOM;
+      tc.ted_span = 60;
+      tc.acq_len = 9;
+      tc.acq_kp = 7;
+      tc.acq_ki = 1;
+      tc.pre_per_mille = 80;
+      tc.vld_drop_per_mille = 50;
+      tc.lock = 32'h0805_0320;
+      tc.read_min = 300;
+      tc.read_max = 900;
+      tc.want_lock = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // lock count near both thresholds, with intervals holding it
+      tc = base_case("lock_rule", seed + 16);
+      tc.ted = TED_RANDOM;
+      tc.ted_span = 56;
+      tc.acq_len = 30;
+      tc.pre_per_mille = 6;
+      tc.lock = 32'h1428_0630;
+      tc.read_min = 500;
+      tc.read_max = 2500;
       tc.want_lock = 1;
       if (selected(tc, only)) run_case(tc);
 
@@ -639,7 +704,7 @@ module als_itr_tb;
       tc.acq_len = 0;
       tc.trk_kp = 10;
       tc.trk_ki = 10;
-      tc.lock_thr = 64;
+      tc.lock = (LOCK_RESET & ~32'hFF) | 64;
       tc.read_min = 1200;
       tc.read_max = 1200;
       tc.want_slip2 = 1;

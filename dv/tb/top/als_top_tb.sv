@@ -25,6 +25,7 @@ module als_top_tb;
   localparam int REG_SYNC2 = 'h001C;
   localparam int REG_LOOP = 'h0024;
   localparam int REG_LOCK = 'h0030;
+  localparam int LOCK_RESET = 'h1020_0430;
   localparam int REG_SATCNT1 = 'h0040;
   localparam int REG_SATCNT2 = 'h0044;
   localparam int REG_MISSCNT1 = 'h0048;
@@ -1915,7 +1916,7 @@ module als_top_tb;
     end
     if (ctrl_mode != 0) apb_post(1, REG_CTRL, ctrl_mode);
     if (ber_test) apb_post(1, REG_FRAME, MEDIA_FRAME);
-    if (lock_threshold >= 0) apb_post(1, REG_LOCK, lock_threshold);
+    if (lock_threshold >= 0) apb_post(1, REG_LOCK, (LOCK_RESET & ~32'hFF) | lock_threshold);
     if (test_name == "regs") begin
       apb_post(1, REG_SYNC1, BAD_MARK);
       apb_post(1, REG_SYNC2, BAD_MARK);
