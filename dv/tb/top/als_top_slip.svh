@@ -403,6 +403,7 @@
       fail($sformatf("phase error within %.2f bit only from bit %0d, limit %0d", SETTLE_BOUND, lock_bits,
                      LOCK_DEADLINE_BITS));
     if (rms > RMS_LIMIT) fail($sformatf("steady rms phase error %.4f bit above %.2f", rms, RMS_LIMIT));
+    if (lock_losses != 0) fail($sformatf("T2_LOCK fell %0d times after its first rise", lock_losses));
     note = $sformatf(
         "%s, LOCK lock_bits=%0d rms=%.4f mean=%.4f peak=%.4f samples=%0d lag=%0d t2_lock_bits=%0d t2_lock_drops=%0d t2_locked=%0d/%0d",
         note,

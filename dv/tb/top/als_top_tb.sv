@@ -537,6 +537,7 @@ module als_top_tb;
     stream1.compare();
     stream2.compare();
     slip_cycle();
+    loop_cycle();
   endtask
 
   // port values for the cycle now starting
@@ -1374,6 +1375,7 @@ module als_top_tb;
         if (!known) slip_configure(known);
         if (!known) configure_more(known);
         if (!known) kd_configure(known);
+        if (!known) configure_loop(known);
         if (!known) begin
           fail($sformatf("unknown test %s", test_name));
           conclude(0);
@@ -1873,6 +1875,7 @@ module als_top_tb;
   `include "als_top_slip.svh"
   `include "dv/tb/top/als_top_more.svh"
   `include "als_top_kd.svh"
+  `include "als_top_loop.svh"
 
   initial begin
     static int unsigned value = 0;
@@ -1922,6 +1925,7 @@ module als_top_tb;
       apb_post(1, REG_SYNC2, BAD_MARK);
     end
     setup_more();
+    setup_loop();
     apb_drain();
     start_channel();
     if (overflow_test) plan_stall();
@@ -1929,6 +1933,7 @@ module als_top_tb;
     if (swap_test) run_swaps();
     regs_during_run();
     run_more();
+    run_loop();
     if (reset_read >= 0) begin
       reset_at = cycle_of_index((windows[0].start + windows[0].stop) / 2) + LATENCY;
       while (cycle < reset_at) @(posedge clk);
@@ -1953,6 +1958,7 @@ module als_top_tb;
     if (test_name == "sat_counts" || test_name == "sat_deep") check_sat_clears();
     regs_final_checks();
     check_more();
+    check_loop();
     conclude(1);
   end
 

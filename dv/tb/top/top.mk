@@ -88,16 +88,22 @@ LOCK_TESTS := dv/tests/lock_tests.txt
 test-slip: $(TOP_BIN)
 	$(call TOP_LIST,$(SLIP_TESTS))
 
-# track-2 lock time and steady rms phase error over seeds, worst case last
+# track-2 lock time of first and later sectors, steady rms phase error and T2_LOCK falls over seeds
 lock: $(TOP_BIN)
 	@$(MAKE) --no-print-directory lock-list | tee $(TOP_BUILD)/lock.txt; status=$${PIPESTATUS[0]}; \
 	awk '/^SUMMARY/ { \
 	  for (i = 1; i <= NF; i++) { split($$i, kv, "="); gsub(/[),]/, "", kv[2]); \
 	    if (kv[1] == "lock_bits") { runs++; if (kv[2] + 0 > lock) lock = kv[2] + 0 } \
+	    if (kv[1] == "later_bits") { later_runs++; if (kv[2] + 0 > later) later = kv[2] + 0 } \
+	    if (kv[1] == "t2_lock_drops" && kv[2] + 0 > drops) drops = kv[2] + 0; \
 	    if (kv[1] == "rms" && kv[2] + 0 > rms) rms = kv[2] + 0 } } \
-	  END { if (runs == 0) { print "lock: no lock figure found"; exit 1 } \
+	  END { if (runs == 0 || later_runs == 0) { print "lock: no lock figure found"; exit 1 } \
 	    printf "lock: %d runs, worst lock time %d bits (limit 400), worst steady rms %.4f bit (limit 0.04)\n", \
-	      runs, lock, rms }' $(TOP_BUILD)/lock.txt && exit $$status
+	      runs, lock, rms; \
+	    printf "lock: %d reads of later sectors, worst lock time %d preamble bits (limit 400)\n", \
+	      later_runs, later; \
+	    printf "lock: at most %d falls of T2_LOCK after its first rise in a read (limit 0)\n", drops }' \
+	  $(TOP_BUILD)/lock.txt && exit $$status
 
 lock-list: $(TOP_BIN)
 	$(call TOP_LIST,$(LOCK_TESTS))
