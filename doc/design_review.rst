@@ -315,3 +315,45 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - A pending swap waits through both access cycles of a write to the other bank, in RTL and model.
      - ``als_csr_bank`` proof of ``make formal`` (fails on the old RTL in 6 cycles, proved on the new)
+   * - K1
+     - The acquisition gains and error ran only in the first ACQ_LEN cycles of a read, so every later
+       preamble of a read of back-to-back sectors was taken in tracking mode. A loop that had drifted or
+       coasted to near half a bit of phase error pulled in slowly or not at all.
+     - serious
+     - Every track-2 preamble starts an acquisition interval with the same gains, delay and length,
+       ``ALS_LOOP_ACQ_START`` cycles after the decision that ends a sector or finds the preamble after a miss.
+     - ``reacq_pos``, ``reacq_neg`` top-level tests, ``reacq_closed`` and ``reacq_restart`` cases of
+       ``make test-itr``, later sectors in ``make lock``
+   * - K2
+     - T2_LOCK fell on the first tracking error outside LOCK_THR, so with the default noise it fell 37 to 52
+       times per read and the sticky lock-loss bit could be set by chance.
+     - serious
+     - A lock count with separate lock and loss thresholds (LOCK_DOWN, LOCK_ON, LOCK_OFF in the LOCK
+       register) that holds through acquisition intervals.
+     - ``lock_pos``, ``lock_neg`` and ``lock_later_*`` in ``make lock`` (no fall after the first rise),
+       ``lock_loss_pos``, ``lock_loss_neg`` top-level tests, ``lock_rule`` case of ``make test-itr``
+   * - D5
+     - A track-2 sync miss is declared on about data bit 161 of the missed sector, so its acquisition
+       interval ran on that sector's data, and the next preamble, which the framing was already in, started
+       none. A loop that had lost phase was never pulled in on a preamble.
+     - serious
+     - No interval starts at a miss. An interval starts where the track-2 framing moves from preamble to
+       sync after a miss, as well as after each sector's last bit.
+     - ``acq_after_miss`` top-level test (planned); the start rule itself against the model in
+       ``make test-model`` and the top-level tests
+   * - D6
+     - With ACQ_LEN 240, inside the stated bound of 247, a loop that lost lock before a sector's end and was
+       pulled in on the next preamble had only 17 tracking errors counted before the mark's lock check, so
+       the sector set LOCKLOSS with the loop in lock.
+     - serious
+     - ACQ_LEN + LOCK_ON + PRE_DET / 2 must be at most 256, which leaves LOCK_ON tracking errors before the
+       check after either start.
+     - ``acq_len_lock`` top-level test (planned)
+   * - D7
+     - The interface held the lock count through an acquisition interval, but the first ten cycles of an
+       interval apply the tracking errors of the cycles before it, which the architecture counts.
+     - serious
+     - The interface says that the count holds from cycle s + 10 of an interval to 15 cycles after its
+       end.
+     - ``lock_rule`` and ``reacq_restart`` cases of ``make test-itr`` (lock status per cycle against the
+       model, with interval starts among random errors); ``a_lock_hold`` assertion

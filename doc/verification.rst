@@ -36,6 +36,13 @@ Testbenches
      - interpolated samples, kinds, bins and slips against the model, case by case
      - cases inside the testbench; ``acq_max_gain`` runs alone (``make test-itr``)
 
+``make lock`` runs ``lock_pos`` and ``lock_neg``, one read of 8,000 data bits with the default noise from
+a random phase, and ``lock_later_pos`` and ``lock_later_neg``, reads of three full sectors. It reports the
+lock time of the first sector from the read's start (the first bit from which the loop phase register
+stays within 0.1 bit of the channel's true phase) and of every later sector from its preamble's first
+bit, the steady RMS phase error after bit 400, and the falls of T2_LOCK after its first rise, which must
+be zero.
+
 Each line of a test list gives the test name and its seed, and the top-level list also a cycle budget.
 A test passes only on its own ``SUMMARY PASS`` line. A failing test that is listed in
 ``dv/tests/known_failures.txt`` is reported as a known failure, and every other failure fails the target.
@@ -102,6 +109,14 @@ Top-level tests
    * - ``config_values``
      - LATENCY, DET, LOOP, PREEQ and LMS written to other legal values and read back before a truncated
        read with decision-directed LMS
+   * - ``reacq_pos``, ``reacq_neg``
+     - three full sectors in one read at zero noise and +5x10^-4 or -5x10^-4, track 2 delayed by half a bit
+       from the first bit of the third preamble on. The phase error of every later sector must stay within
+       0.1 bit from its preamble bit 400 on, and every bit must be decided right
+   * - ``lock_loss_pos``, ``lock_loss_neg``
+     - two full sectors with the default noise at +5x10^-4 or -5x10^-4, track 2 delayed by half a bit from
+       bit 300 of the second preamble on. T2_LOCK must be set at the step and fall within 256 bits of it,
+       and LOCKLOSS must be set at the second sector's mark
 
 Coverage
 --------

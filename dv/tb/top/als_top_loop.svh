@@ -149,7 +149,7 @@
     // T2_LOCK after its first rise, and its fall after a step
     foreach (loop_lock[index]) begin
       real k = real'(loop_start_index + 2 * longint'(index));
-      if (loop_lock[index] && first_lock < 0) first_lock = index;
+      if (loop_lock[index] && first_lock < 0) first_lock = longint'(index);
       if (index > 0 && first_lock >= 0 && loop_lock[index-1] && !loop_lock[index]) begin
         if (loop_loss && k >= loop_step_instant && fall_bits < 0) fall_bits = longint'($ceil(k - loop_step_instant));
         else drops++;
@@ -158,8 +158,8 @@
     if (first_lock < 0) fail("T2_LOCK never set");
     if (loop_later && drops != 0) fail($sformatf("T2_LOCK fell %0d times after its first rise", drops));
     if (loop_loss) begin
-      longint before = longint'((loop_step_instant - real'(loop_start_index)) / 2.0);
-      if (before <= 0 || before >= longint'(loop_lock.size()) || !loop_lock[before])
+      longint step_cycle = longint'((loop_step_instant - real'(loop_start_index)) / 2.0);
+      if (step_cycle <= 0 || step_cycle >= longint'(loop_lock.size()) || !loop_lock[step_cycle])
         fail("T2_LOCK clear at the phase step");
       if (fall_bits < 0 || fall_bits > LOOP_LOSS_BOUND_BITS)
         fail($sformatf("T2_LOCK fell %0d bits after the phase step, bound %0d", fall_bits, LOOP_LOSS_BOUND_BITS));
