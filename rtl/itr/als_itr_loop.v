@@ -73,9 +73,8 @@ module als_itr_loop (
   wire read_start = eq_xrd_i && eq_xsor_i;
 
   // acquisition intervals
-  // A framing start reaches the loop one cycle after frm_pre2 and marks the intake whose acquisition
-  // error arrives in that cycle, ALS_LOOP_ACQ_START after the deciding sample. Later intakes of the
-  // interval are counted down in acq_left_q, and a start while one runs reloads it.
+  // One cycle after frm_pre2 the acquisition error of the interval's first intake arrives, so pre_q
+  // starts the interval there. A start while one runs reloads the count.
   reg pre_q;
   reg [LEN_W-1:0] acq_left_q;
   reg [MODE_DLY-1:0] mode_q;
