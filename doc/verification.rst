@@ -111,8 +111,9 @@ Top-level tests
        read with decision-directed LMS
    * - ``reacq_pos``, ``reacq_neg``
      - three full sectors in one read at zero noise and +5x10^-4 or -5x10^-4, track 2 delayed by half a bit
-       from the first bit of the third preamble on. The phase error of every later sector must stay within
-       0.1 bit from its preamble bit 400 on, and every bit must be decided right
+       from bit 16 of the third preamble on, so that no data bit is written across the step. The phase
+       error of every later sector must stay within 0.1 bit from its preamble bit 400 on, and every bit
+       must be decided right
    * - ``lock_loss_pos``, ``lock_loss_neg``
      - two full sectors with the default noise at +5x10^-4 or -5x10^-4, track 2 delayed by half a bit from
        bit 300 of the second preamble on. T2_LOCK must be set at the step and fall within 256 bits of it,

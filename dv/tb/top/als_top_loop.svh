@@ -1,6 +1,7 @@
   // track-2 reacquisition and lock detector
   localparam int LOOP_STEP_SECTOR = 2;
   localparam real LOOP_STEP = -0.5;
+  localparam longint LOOP_STEP_PREAMBLE_BIT = 16;
   localparam longint LOOP_LOSS_PREAMBLE_BIT = 300;
   localparam longint LOOP_LOSS_BOUND_BITS = 256;
   localparam longint LOOP_LATER_SECTORS = 2;
@@ -39,7 +40,7 @@
         als_chan_set(chan, "noiseless", 1.0);
         loop_reacq = 1;
         loop_sectors = 3;
-        loop_step_index = sector_start(LOOP_STEP_SECTOR, SECTOR_DATA_BITS);
+        loop_step_index = sector_start(LOOP_STEP_SECTOR, SECTOR_DATA_BITS) + LOOP_STEP_PREAMBLE_BIT;
       end
       "lock_loss_pos", "lock_loss_neg": begin
         noisy_channel = 1;
@@ -66,7 +67,7 @@
     end
     plan_full_sectors(loop_sectors);
     note = $sformatf("%0d full sectors in one read at %s5e-4, %s", loop_sectors, positive ? "+" : "-",
-                     loop_reacq ? "zero noise, half-bit step at the third preamble's start" :
+                     loop_reacq ? "zero noise, half-bit step at bit 16 of the third preamble" :
                      loop_loss ? "default noise, half-bit step at bit 300 of the second preamble" :
                      "default noise");
   endtask
