@@ -425,8 +425,8 @@ the whole read. A sync mark found during an interval does not end it, and the ma
 it are then tracked with the acquisition error. The interval must also leave at least ``LOCK_ON``
 tracking errors before the lock check at the mark, or a loop pulled in on the preamble is reported as
 unlocked there. With the 512-bit preamble both hold when ``ACQ_LEN + LOCK_ON + PRE_DET / 2`` is at most
-256, which is 139 with the defaults. At a read start T2_LOCK is set at the earliest
-``ACQ_LEN + LOCK_ON + 15`` cycles after ``c0`` (122 cycles with the defaults), so a read must start at
+256, which is 147 with the defaults. At a read start T2_LOCK is set at the earliest
+``ACQ_LEN + LOCK_ON + 15`` cycles after ``c0`` (130 cycles with the defaults), so a read must start at
 least that long before the first mark. A loop that coasted through
 an all-transition run, or that took a phase step, is therefore pulled in on the next preamble with the
 acquisition gains, as at a read start.

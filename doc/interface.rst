@@ -245,8 +245,8 @@ write one to set.
    * - 0x0030
      - LOCK
      - RW
-     - 0x10200430
-     - [7:0] LOCK_THR (48), [11:8] LOCK_DOWN (4), [21:16] LOCK_ON (32), [29:24] LOCK_OFF (16)
+     - 0x0C280330
+     - [7:0] LOCK_THR (48), [11:8] LOCK_DOWN (3), [21:16] LOCK_ON (40), [29:24] LOCK_OFF (12)
    * - 0x0040, 0x0044
      - SATCNT1, SATCNT2
      - WC
@@ -297,11 +297,12 @@ reset and at the first intake cycle of a read, change only in cycles that apply 
 after the read ends. Tracking errors of acquisition cycles are not applied, so for an interval from
 cycle ``s`` to ``e - 1`` they hold from cycle ``s + 10`` to ``e + 15``.
 
-With the defaults, T2_LOCK is first set after at least 32 errors, and from a full count it falls on the
-twelfth consecutive error outside LOCK_THR, 24 bits of errors. On the default test channel at plus or minus
-5x10^-4 about 4% of the tracking errors lie outside 48, and T2_LOCK does not fall in steady state. A
-half-bit phase step in a sector makes it fall within 256 bits of the step. A reader input without signal
-(constant samples) gives tracking errors of zero, so this detector cannot see that kind of loss.
+With the defaults, T2_LOCK is first set after at least 40 errors, and from a full count it falls on the
+17th consecutive error outside LOCK_THR, which covers 34 bits. On the default test channel at plus or
+minus 5x10^-4 about 4% of the tracking errors lie outside 48, and T2_LOCK does not fall once set. A
+half-bit phase step in a preamble after its acquisition interval makes T2_LOCK fall within 256 bits of the
+step. A loop that pulls back within a few tens of bits may keep T2_LOCK set. A reader input without
+signal (constant samples) gives tracking errors of zero, so this detector cannot see that kind of loss.
 
 Bank layout
 ~~~~~~~~~~~

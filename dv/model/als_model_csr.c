@@ -43,7 +43,7 @@ void als_csr_reset(als_csr_t *r)
     r->loop = 0x004B295Du;
     r->preeq = 0x00004000u;
     r->lms = 10;
-    r->lock = 0x10200430u;
+    r->lock = 0x0C280330u;
     r->active = 0;
     r->bank_state[0] = ALS_BK_ACTIVE;
     r->bank_state[1] = ALS_BK_FREE;

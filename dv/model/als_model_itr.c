@@ -245,9 +245,9 @@ static void loop_cfg_default(als_loop_cfg_t *cfg)
     cfg->preeq[1] = 64;
     cfg->preeq[2] = 0;
     cfg->lock_thr = 48;
-    cfg->lock_down = 4;
-    cfg->lock_on = 32;
-    cfg->lock_off = 16;
+    cfg->lock_down = 3;
+    cfg->lock_on = 40;
+    cfg->lock_off = 12;
 }
 
 void *als_mdl_itr_create(void)

@@ -92,10 +92,11 @@
     loop_lock.push_back(dut.itr_lock === 1'b1);
   endtask
 
-  // first track-1 bit of track-2 sector s, and the bit at which the read ends
+  // track-1 instant of the first bit of track-2 sector s, at most the read's end
   function automatic real loop_sector_instant(int s);
-    if (s >= loop_sectors) return real'(loop_start_index + 2 * longint'(loop_rtl_tau.size()));
-    return als_chan_t2_instant(chan, sector_start(s, SECTOR_DATA_BITS));
+    real stop = real'(loop_start_index + 2 * longint'(loop_rtl_tau.size()));
+    real instant = als_chan_t2_instant(chan, sector_start(s, SECTOR_DATA_BITS));
+    return instant < stop ? instant : stop;
   endfunction
 
   task automatic check_loop();

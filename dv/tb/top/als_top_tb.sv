@@ -25,7 +25,7 @@ module als_top_tb;
   localparam int REG_SYNC2 = 'h001C;
   localparam int REG_LOOP = 'h0024;
   localparam int REG_LOCK = 'h0030;
-  localparam int LOCK_RESET = 'h1020_0430;
+  localparam int LOCK_RESET = 'h0C28_0330;
   localparam int REG_SATCNT1 = 'h0040;
   localparam int REG_SATCNT2 = 'h0044;
   localparam int REG_MISSCNT1 = 'h0048;
