@@ -299,10 +299,11 @@ cycle ``s`` to ``e - 1`` they hold from cycle ``s + 10`` to ``e + 15``.
 
 With the defaults, T2_LOCK is first set after at least 40 errors, and from a full count it falls on the
 17th consecutive error outside LOCK_THR, which covers 34 bits. On the default test channel at plus or
-minus 5x10^-4 about 4% of the tracking errors lie outside 48, and T2_LOCK does not fall once set. A
-half-bit phase step in a preamble after its acquisition interval makes T2_LOCK fall within 256 bits of the
-step. A loop that pulls back within a few tens of bits may keep T2_LOCK set. A reader input without
-signal (constant samples) gives tracking errors of zero, so this detector cannot see that kind of loss.
+minus 5x10^-4 about 4% of the tracking errors lie outside 48. T2_LOCK must not fall once set on that
+channel (``make lock``), and must fall within 256 bits of a half-bit phase step in a preamble after its
+acquisition interval (``lock_loss_pos``, ``lock_loss_neg``). A loop that pulls back within a few tens of
+bits may keep T2_LOCK set. A reader input without signal (constant samples) gives tracking errors of
+zero, so this detector cannot see that kind of loss.
 
 Bank layout
 ~~~~~~~~~~~
@@ -529,9 +530,8 @@ the intake register of the samples concerned.
    * - als_frm to als_itr
      - frm_pre2
      - the track-2 framing entered preamble from data, or moved from preamble to sync after a miss, on a
-       sample of the cycle,
-       ``ALS_FRM_PRE_LAT`` (3) after the samples reach als_frm; als_itr starts an acquisition interval
-       ``ALS_LOOP_ACQ_START`` (6) intake cycles after that of the samples
+       sample of the cycle, ``ALS_FRM_PRE_LAT`` (3) after the samples reach als_frm; als_itr starts an
+       acquisition interval ``ALS_LOOP_ACQ_START`` (6) intake cycles after that of the samples
    * - als_frm to als_det
      - frm_step_vld (2), frm_step (2 x 47)
      - issued steps, lane 0 first, lane 1 valid only with lane 0
