@@ -25,6 +25,7 @@ module als_top_tb;
   localparam int REG_SYNC2 = 'h001C;
   localparam int REG_LOOP = 'h0024;
   localparam int REG_LOCK = 'h0030;
+  localparam int LOCK_RESET = 'h0C28_0330;
   localparam int REG_SATCNT1 = 'h0040;
   localparam int REG_SATCNT2 = 'h0044;
   localparam int REG_MISSCNT1 = 'h0048;
@@ -536,6 +537,7 @@ module als_top_tb;
     stream1.compare();
     stream2.compare();
     slip_cycle();
+    loop_cycle();
   endtask
 
   // port values for the cycle now starting
@@ -1374,6 +1376,7 @@ module als_top_tb;
         if (!known) configure_more(known);
         if (!known) kd_configure(known);
         if (!known) configure_alltrans(known);
+        if (!known) configure_loop(known);
         if (!known) begin
           fail($sformatf("unknown test %s", test_name));
           conclude(0);
@@ -1874,6 +1877,7 @@ module als_top_tb;
   `include "dv/tb/top/als_top_more.svh"
   `include "als_top_kd.svh"
   `include "als_top_alltrans.svh"
+  `include "als_top_loop.svh"
 
   initial begin
     static int unsigned value = 0;
@@ -1917,12 +1921,13 @@ module als_top_tb;
     end
     if (ctrl_mode != 0) apb_post(1, REG_CTRL, ctrl_mode);
     if (ber_test) apb_post(1, REG_FRAME, MEDIA_FRAME);
-    if (lock_threshold >= 0) apb_post(1, REG_LOCK, lock_threshold);
+    if (lock_threshold >= 0) apb_post(1, REG_LOCK, (LOCK_RESET & ~32'hFF) | lock_threshold);
     if (test_name == "regs") begin
       apb_post(1, REG_SYNC1, BAD_MARK);
       apb_post(1, REG_SYNC2, BAD_MARK);
     end
     setup_more();
+    setup_loop();
     apb_drain();
     start_channel();
     if (overflow_test) plan_stall();
@@ -1931,6 +1936,7 @@ module als_top_tb;
     regs_during_run();
     run_more();
     run_alltrans();
+    run_loop();
     if (reset_read >= 0) begin
       reset_at = cycle_of_index((windows[0].start + windows[0].stop) / 2) + LATENCY;
       while (cycle < reset_at) @(posedge clk);
@@ -1956,6 +1962,7 @@ module als_top_tb;
     regs_final_checks();
     check_more();
     check_alltrans();
+    check_loop();
     conclude(1);
   end
 
