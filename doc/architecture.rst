@@ -478,7 +478,12 @@ A sync miss, a truncated sector, a head that is not a first beat at data bit 0, 
 needed (underrun) or a first beat at the head after data bit 0 ends the sector's known bits. The rest of
 the sector is marked invalid, and beats are discarded up to the next first beat. Where the sector's own
 first beat was never consumed (a sync miss, or an empty or non-first head at data bit 0), it is discarded
-as well. A first beat met after data bit 0 belongs to the next sector, so it stays at the head and the
+as well. Such sectors are counted. A first beat that the discard meets while the count is not zero is
+discarded and takes one off the count, and the discard stops at a first beat that finds the count at zero.
+A sector whose data bit 0 comes while the count is not zero, for example while the beats of a sector
+whose mark was missed have not all arrived, has no first beat of its own at the head, even where a first
+beat is there, and adds one to the count. A count of 15 no longer changes until the read ends, so every
+later beat of the read is discarded rather than given to the wrong sector. A first beat met after data bit 0 belongs to the next sector, so it stays at the head and the
 sector's missing bits count as an underrun. An underrun while known-data LMS is enabled sets the sticky
 underrun bit.
 
@@ -621,7 +626,8 @@ first step carrying the new bank has left the last pass, or until the pipeline i
 The capture SRAM sits on the issued steps of als_frm. The steps are registered on entry, the capture
 state and step count are updated from both lanes in the next cycle, and the resulting writes are
 registered once more before they reach the two 2,048 x 39 macros, which is why the capture is done
-three cycles after the issue of its last step. Because a cycle's two steps are consecutive and step ``i``
+three cycles after the issue of its last step. The same stage counts every issued step modulo 64, from
+zero at a read's first step, and copies the count of step 0 into CAPPOS. Because a cycle's two steps are consecutive and step ``i``
 goes to macro ``i mod 2``, each macro takes at most one write a cycle, and the lane that feeds a macro
 follows the parity of the count. APB reads use the same single port. They are issued in the setup cycle
 and only while the capture is done, when no write can be pending, so the two never meet.

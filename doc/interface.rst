@@ -267,6 +267,11 @@ write one to set.
      - WC
      - 0
      - [15:0] sector ends that arrived while a held tlast beat waited, saturating
+   * - 0x0060
+     - CAPPOS
+     - RO
+     - 0
+     - [5:0] STEP, read step number of capture step 0 modulo 64, rules below
    * - 0x1000 to 0x1FFF
      - BANK0
      - RW
@@ -351,6 +356,17 @@ capture early.
 Step ``i`` is stored in macro ``i mod 2`` at word ``i / 2`` (rounded down), so the two steps of one cycle,
 which are consecutive, always go to different macros.
 
+The steps of a read are numbered from 0 at its start-of-read step, and every issued step is counted. The
+detector groups them into the 64-step windows of the architecture manual, so firmware that repeats pass 1
+on the records must know where capture step 0 lies in its window. CAPPOS.STEP holds its read step number
+modulo 64. Capture step ``i`` is then step ``(STEP + i) mod 64`` of its window, and a window starts at
+every capture step with ``(STEP + i) mod 64 = 0``. CAPPOS is written when the capture takes its step 0,
+reads 0 after reset and holds otherwise, so it belongs to the records whenever CAP_DONE is 1. A window of
+the capture gives the detector's own pass-1 LLRs when its forward warm-up (the 32 steps before it) and its
+backward warm-up (the 32 steps after it) are captured as well, with the target of each record's bank and
+the BM_SHIFT of the read. Capture step 0 is never a read's first step, so window 0 of a read, which has
+no forward warm-up, is never repeated from the records.
+
 .. list-table::
    :header-rows: 1
 
@@ -433,6 +449,8 @@ Where requests meet
      - no effect on the capture
    * - CAP_ARM written while done
      - a new capture is armed and the old records can no longer be read
+   * - APB read of CAPPOS while the capture is armed or filling
+     - the order is free, and the read returns the value of the last or of the new step 0
    * - APB read of the capture window and a capture write
      - cannot meet, because a read is refused unless the capture is done
    * - W1C of a sticky bit in the cycle its event recurs
