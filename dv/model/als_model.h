@@ -52,6 +52,15 @@ int als_mdl_capture_built(void);
 /* capture model on (1) or off (0) for this handle, whatever the build default */
 void als_mdl_capture_enable(void *m, int on);
 int als_mdl_capture_on(void *m);
+/* read step number of the last capture step 0 and the number of steps that entered pass 1 before it;
+   zero until a capture has taken its step 0 */
+int als_mdl_capture_origin(void *m, int *read_step, int *serial);
+/* pass 1 repeated from capture records as firmware would, from the records' low words and the step-0
+   position of CAPPOS; valid[i] is set for every record whose window and both warm-ups were captured,
+   and the count of those is returned */
+int als_mdl_capture_pass1(const unsigned *lo, int n, int step0, int bm_shift,
+                          unsigned tgt0_own, unsigned tgt0_cross, unsigned tgt1_own, unsigned tgt1_cross,
+                          int *llr1, int *llr2, int *valid);
 
 /* detector pass alone
    the 32 look-ahead steps after the last window leave with zero LLRs */

@@ -173,10 +173,11 @@ static void counter_clear(als_counter_t *k, int64_t q)
 static int cap_built(const als_csr_t *r) { return r->cap_enable ? r->cap_enable == 1 : ALS_MODEL_CAPTURE; }
 
 /* capture of issued steps from the first track-1 data bit 0 after arming; a read's first step arms it
-   again, so one capture never spans two reads */
-void als_csr_capture(als_csr_t *r, const als_step_t *s)
+   again, so one capture never spans two reads. read_step numbers the step within its read. */
+void als_csr_capture(als_csr_t *r, const als_step_t *s, long read_step)
 {
     uint64_t rec;
+    long serial = r->step_serial++;
 
     if ((r->cap_state == CAP_ARMED || r->cap_state == CAP_RUN) && (s->lo >> SR_SOR & 1)) {
         r->cap_state = CAP_ARMED;
@@ -188,6 +189,10 @@ void als_csr_capture(als_csr_t *r, const als_step_t *s)
             r->cap_state = CAP_RUN;
             r->cap_start = s->cycle;
             r->cap_count = 0;
+            r->cap_pos = (int)(read_step & 63);
+            r->cap_taken = 1;
+            r->cap_read_step = read_step;
+            r->cap_serial = serial;
         } else if (s->cycle + ISSUE_SLACK > r->cap_arm) {
             r->cap_uncertain = 1;
         }
@@ -512,6 +517,12 @@ void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t
         /* drop and end counters depend on the sink */
         *mask = ~0xFFFFu;
         break;
+    case 0x60:
+        /* the step-0 position is predicted after reset and once a capture has settled */
+        *value = (uint32_t)r->cap_pos;
+        if (!cap_built(r) || r->cap_uncertain || (r->cap_state != CAP_IDLE && !cap_settled(r, p)))
+            *mask = ~0x3Fu;
+        break;
     default:
         *err = 1;
         break;
@@ -568,6 +579,14 @@ void als_mdl_capture_enable(void *h, int on)
 {
     als_model_t *m = (als_model_t *)h;
     m->csr.cap_enable = on ? 1 : 2;
+}
+
+int als_mdl_capture_origin(void *h, int *read_step, int *serial)
+{
+    als_model_t *m = (als_model_t *)h;
+    *read_step = (int)m->csr.cap_read_step;
+    *serial = (int)m->csr.cap_serial;
+    return m->csr.cap_taken;
 }
 
 int als_mdl_capture_on(void *h)

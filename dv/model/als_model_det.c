@@ -430,3 +430,62 @@ int als_mdl_det_bm(int rec_lo, int rec_hi, int bm_shift, unsigned tgt_own, unsig
     s.cross = tgt_cross;
     return als_det_branch_metric(&s, bm_shift & 15, state & 15, bit_a & 1, bit_b & 1);
 }
+
+/* Pass 1 from capture records. Window starts lie where (step0 + i) mod 64 is zero. The run begins 64
+   steps before the first window that has a captured forward warm-up, with 32 padding steps in front, so
+   that its window 1 is that window and every later complete window of the run is one of the read's. */
+int als_mdl_capture_pass1(const unsigned *lo, int n, int step0, int bm_shift,
+                          unsigned tgt0_own, unsigned tgt0_cross, unsigned tgt1_own, unsigned tgt1_cross,
+                          int *llr1, int *llr2, int *valid)
+{
+    als_det_t d;
+    als_step_t s;
+    int first = (ALS_WIN - (step0 & (ALS_WIN - 1))) & (ALS_WIN - 1);
+    long from;
+    long complete;
+    long i;
+    int count = 0;
+
+    for (i = 0; i < n; i++) {
+        llr1[i] = 0;
+        llr2[i] = 0;
+        valid[i] = 0;
+    }
+    if (first < ALS_WARM)
+        first += ALS_WIN;
+    from = first - ALS_WARM;
+    if (from >= n)
+        return 0;
+
+    als_det_init(&d);
+    d.bm_shift = bm_shift & 15;
+    memset(&s, 0, sizeof(s));
+    s.lo = ALS_ST_PAD;
+    for (i = 0; i < ALS_WARM; i++)
+        als_det_push(&d, &s);
+    for (i = from; i < n; i++) {
+        int bank = (int)(lo[i] >> 26) & 1;
+        unsigned y1 = lo[i] & 255u;
+        unsigned y2 = (lo[i] >> 8) & 255u;
+        s.lo = ((lo[i] >> 24) & 3u) | ((lo[i] >> 20) & 15u) << 2 | (uint32_t)bank << SR_BANK | (y1 & 1u) << 31;
+        s.hi = (y1 >> 1) | y2 << 7;
+        s.own = bank ? tgt1_own : tgt0_own;
+        s.cross = bank ? tgt1_cross : tgt0_cross;
+        s.cycle = i;
+        als_det_push(&d, &s);
+    }
+    complete = (d.count - ALS_WARM) / ALS_WIN;
+    als_det_close(&d);
+
+    /* run step j is capture step first - 64 + j */
+    for (i = ALS_WIN; i < complete * ALS_WIN; i++) {
+        als_det_out_t *o = (als_det_out_t *)als_queue_at(&d.out, i);
+        long index = first - ALS_WIN + i;
+        llr1[index] = o->llr1;
+        llr2[index] = o->llr2;
+        valid[index] = 1;
+        count++;
+    }
+    als_det_free(&d);
+    return count;
+}

@@ -18,8 +18,18 @@ static int popcount32(uint32_t x)
     return n;
 }
 
+/* first beats still to be discarded, one per sector that never consumed its own; the count holds at
+   its limit until the read ends */
+#define KD_DROP_MAX 15
+
+static void kd_drop_more(als_track_t *tr)
+{
+    if (tr->drop_first < KD_DROP_MAX)
+        tr->drop_first++;
+}
+
 /* known-data discard: drop beats up to the next first beat, and before that as many first beats as
-   sectors missed their sync mark */
+   the count holds */
 static void kd_settle(als_track_t *tr)
 {
     while (tr->discard && tr->kd.count) {
@@ -29,7 +39,8 @@ static void kd_settle(als_track_t *tr)
                 tr->discard = 0;
                 break;
             }
-            tr->drop_first--;
+            if (tr->drop_first < KD_DROP_MAX)
+                tr->drop_first--;
         }
         als_queue_pop(&tr->kd, NULL);
     }
@@ -90,10 +101,10 @@ static void known_bit(als_model_t *m, int t, int flags, int64_t c, int *kb, int 
         tr->kd_active = 0;
         /* the sector's own first beat is late or behind stale beats, so it goes too */
         if (tr->kd.count == 0) {
-            tr->drop_first++;
+            kd_drop_more(tr);
             kd_underrun(m, t, c);
         } else if (!((als_kd_bit_t *)als_queue_at(&tr->kd, 0))->first) {
-            tr->drop_first++;
+            kd_drop_more(tr);
             kd_end(tr);
         } else {
             als_queue_pop(&tr->kd, &b);
@@ -150,7 +161,7 @@ static int framing(als_model_t *m, int t, int bit, int64_t c)
             tr->pre_count = 0;
             tr->kd_active = 0;
             tr->discard = 1;
-            tr->drop_first++;
+            kd_drop_more(tr);
             kd_settle(tr);
         }
         break;
@@ -296,7 +307,7 @@ static void det_push(als_model_t *m, als_step_t *s)
             m->last_dat[1] = (s->lo >> SR_DAT2) & 1;
         }
     }
-    als_csr_capture(&m->csr, s);
+    als_csr_capture(&m->csr, s, m->det.closed ? 0 : m->det.count);
     als_det_push(&m->det, s);
 }
 

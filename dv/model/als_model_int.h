@@ -278,6 +278,11 @@ typedef struct {
     int64_t cap_end;
     int cap_count;
     uint64_t cap_mem[4096];
+    int cap_pos;
+    int cap_taken;
+    long cap_read_step;
+    long cap_serial;
+    long step_serial;
 } als_csr_t;
 
 #define CAP_IDLE 0
@@ -464,7 +469,7 @@ void als_csr_count(als_csr_t *r, int counter, int64_t c, int n);
 void als_csr_swap_check(als_model_t *m, int64_t p);
 void als_csr_loop_cfg(const als_csr_t *r, als_loop_cfg_t *cfg);
 int als_csr_coef(const als_csr_t *r, int bank, int index);
-void als_csr_capture(als_csr_t *r, const als_step_t *s);
+void als_csr_capture(als_csr_t *r, const als_step_t *s, long read_step);
 void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t *value, uint32_t *mask, int *err);
 
 void als_eq_front(als_model_t *m, int64_t c);

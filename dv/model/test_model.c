@@ -725,8 +725,20 @@ static void truncate_miss_test(const bank_t *b)
 }
 
 #if ALS_MODEL_CAPTURE
-/* capture of 4096 steps from track-1 data bit 0, with known bits attached */
-static void capture_test(const bank_t *b)
+/* pass 1 of the capture records with the step-0 position given, targets and BM_SHIFT read back */
+static int capture_pass1(void *m, const unsigned *words, int records, int step0, int llr[2][4096], int *valid)
+{
+    int err;
+    return als_mdl_capture_pass1(words, records, step0 & 63, (int)(als_mdl_apb_read(m, 0x0020, &err) >> 8) & 15,
+                                 als_mdl_apb_read(m, 0x1100, &err), als_mdl_apb_read(m, 0x1104, &err),
+                                 als_mdl_apb_read(m, 0x2100, &err), als_mdl_apb_read(m, 0x2104, &err), llr[0], llr[1],
+                                 valid);
+}
+
+/* Capture of 4096 steps from track-1 data bit 0, with known bits attached, and pass 1 repeated from it.
+   On random data the warm-ups converge and the window position changes no LLR, so the repeat is also run
+   on 1010 data, where it does. */
+static void capture_test(const bank_t *b, int pattern, int noiseless)
 {
     void *chan = als_chan_create(53);
     void *m = als_mdl_create();
@@ -741,12 +753,29 @@ static void capture_test(const bank_t *b)
     long track1 = 0;
     long slips = 0;
     unsigned status;
+    static unsigned words[4096];
+    static int llr[2][4096];
+    static int valid[4096];
+    static int moved[2][4096];
+    static int moved_valid[4096];
+    int step0 = 0;
+    int serial = 0;
+    int cappos;
+    int repeated;
+    long serials = 0;
+    long compared = 0;
+    long llr_errors = 0;
+    int rec_lo;
+    int rec_hi;
+    int l1;
+    int l2;
+    long moved_errors = 0;
 
-    als_chan_set(chan, "noiseless", 1);
+    als_chan_set(chan, "noiseless", noiseless);
     als_chan_set(chan, "t2_offset", 5e-4);
     for (t = 1; t <= 2; t++)
         for (c = 0; c < 2; c++)
-            als_chan_write_sector(chan, t, PREAMBLE, SYNC_MARK, SECTOR, ALS_CHAN_RANDOM);
+            als_chan_write_sector(chan, t, PREAMBLE, SYNC_MARK, SECTOR, pattern);
     install_bank(m, b);
     for (t = 1; t <= 2; t++)
         for (i = 0; i < SECTOR; i += 2) {
@@ -777,6 +806,7 @@ static void capture_test(const bank_t *b)
             break;
         hi = als_mdl_apb_read(m, 0x8004 + 8 * i, &err);
         type = (int)(lo >> 24) & 3;
+        words[records] = lo;
         records++;
         if (hi > 0x7Fu)
             known_errors++;
@@ -788,15 +818,45 @@ static void capture_test(const bank_t *b)
             known_errors++;
         track1++;
     }
-    printf("capture: %ld records, %ld track-1 bits, %ld slip records, %ld known-bit errors, busy read error %d\n",
+    printf("capture, %s, %s: %ld records, %ld track-1 bits, %ld slip records, %ld known-bit errors, busy read error %d\n",
+           pattern == ALS_CHAN_RANDOM ? "random data" : "1010 data", noiseless ? "noiseless" : "default noise",
            records, track1, slips, known_errors, busy_error);
     check(records == 4096 && known_errors == 0 && slips > 0, "capture records hold the known bits from data bit 0");
+
+    /* pass 1 repeated from the records and CAPPOS against the model's own pass-1 LLRs of those steps */
+    cappos = (int)als_mdl_apb_read(m, 0x0060, &err);
+    check(als_mdl_capture_origin(m, &step0, &serial) && (als_mdl_apb_mask(m, 0x0060) & 0x3Fu) == 0x3Fu &&
+              cappos == (step0 & 63) && !err,
+          "CAPPOS holds the read step number of capture step 0 modulo 64");
+    repeated = capture_pass1(m, words, (int)records, cappos, llr, valid);
+    while (als_mdl_step1_pop(m, &rec_lo, &rec_hi, &l1, &l2)) {
+        long index = serials++ - serial;
+        if (index < 0 || index >= records || !valid[index])
+            continue;
+        compared++;
+        if (llr[0][index] != l1 || llr[1][index] != l2)
+            llr_errors++;
+    }
+
+    /* windows placed half a window off, which differs where a warm-up has not converged */
+    capture_pass1(m, words, (int)records, cappos + 32, moved, moved_valid);
+    for (i = 0; i < records; i++)
+        if (valid[i] && moved_valid[i] && (llr[0][i] != moved[0][i] || llr[1][i] != moved[1][i]))
+            moved_errors++;
+    printf("capture pass 1, %s, %s: step 0 is read step %d (CAPPOS %d), %d steps repeated, %ld compared, %ld differ, "
+           "%ld differ with the windows moved by 32 steps\n",
+           pattern == ALS_CHAN_RANDOM ? "random data" : "1010 data", noiseless ? "noiseless" : "default noise",
+           step0, cappos, repeated, compared, llr_errors, moved_errors);
+    check(repeated >= 4096 - 3 * 64 && compared == repeated && llr_errors == 0,
+          "pass-1 llrs repeated from the capture equal the model's own");
+    if (pattern == ALS_CHAN_ALL_TRANSITION)
+        check(moved_errors > 0, "pass-1 llrs repeated from the capture depend on the window position");
     als_mdl_free(m);
     als_chan_free(chan);
 }
 #else
 /* without the capture SRAM every access to its window is refused and arming does nothing */
-static void capture_test(const bank_t *b)
+static void capture_test(const bank_t *b, int pattern, int noiseless)
 {
     static const int words[] = {0x8000, 0x8001, 0x8004, 0x8007, 0x9FF8, 0xC000, 0xFFFC, 0xFFFF};
     void *m = als_mdl_create();
@@ -805,6 +865,8 @@ static void capture_test(const bank_t *b)
     int bad = 0;
     int i;
 
+    (void)pattern;
+    (void)noiseless;
     install_bank(m, b);
     als_mdl_apb_write(m, 0x0004, 8);
     idle(m, 1);
@@ -1592,7 +1654,8 @@ int main(int argc, char **argv)
     sector_test(&fallback, -5e-4, 2);
     noisy_spread_test(&fallback);
     truncate_miss_test(&fallback);
-    capture_test(&fallback);
+    capture_test(&fallback, ALS_CHAN_RANDOM, 1);
+    capture_test(&fallback, ALS_CHAN_ALL_TRANSITION, 0);
     register_test();
     swap_wait_test(&fallback);
     if (fitted.source[0]) {
