@@ -462,9 +462,10 @@ step carries bin 0 and a zero sample for the track it does not advance.
 Known data enters per track as two bits per beat, earlier bit in bit 0, with a first-of-sector flag on the
 beat holding data bit 0. A 64-bit FIFO per track is filled ahead. Each read takes only its own beats. The
 known-data ready is low while the read gate is low, and when a read ends (its last intake cycle reaches the
-known-data stage) both FIFOs are emptied, beats still in the two-cycle intake delay included, and any
-discard in progress is cancelled. The next read's beats are supplied after its gate rises, and the
-preamble detection and sync mark leave time to fill the FIFO before the first data bit.
+known-data stage) both FIFOs are emptied, beats still in the two-cycle intake delay included, any discard in
+progress is cancelled, and the count of first beats to discard (below) is cleared. The next read's beats are
+supplied after its gate rises, and the preamble detection and sync mark leave time to fill the FIFO before the
+first data bit.
 
 At a sector's data bit 0 the FIFO head must be a first beat, and known bits are then consumed one per data
 bit, in the order in which the bits are decided. The known bit of a data bit is taken when the framing sees
@@ -475,17 +476,17 @@ is an underrun if the FIFO holds nothing else. The known bit and its valid flag 
 the step that adds the bit.
 
 A sync miss, a truncated sector, a head that is not a first beat at data bit 0, an empty FIFO when a bit is
-needed (underrun) or a first beat at the head after data bit 0 ends the sector's known bits. The rest of
-the sector is marked invalid, and beats are discarded up to the next first beat. Where the sector's own
-first beat was never consumed (a sync miss, or an empty or non-first head at data bit 0), it is discarded
-as well. Such sectors are counted. A first beat that the discard meets while the count is not zero is
-discarded and takes one off the count, and the discard stops at a first beat that finds the count at zero.
-A sector whose data bit 0 comes while the count is not zero, for example while the beats of a sector
-whose mark was missed have not all arrived, has no first beat of its own at the head, even where a first
-beat is there, and adds one to the count. A count of 15 no longer changes until the read ends, so every
-later beat of the read is discarded rather than given to the wrong sector. A first beat met after data bit 0 belongs to the next sector, so it stays at the head and the
-sector's missing bits count as an underrun. An underrun while known-data LMS is enabled sets the sticky
-underrun bit.
+needed (underrun) or a first beat at the head after data bit 0 ends the sector's known bits. The rest of the
+sector is marked invalid, and beats are discarded up to the next first beat. Where the sector's own first beat
+was never consumed (a sync miss, or an empty or non-first head at data bit 0), it is discarded as well. Such
+sectors are counted. A first beat that the discard meets while the count is not zero is discarded and takes
+one off the count, and the discard stops at a first beat that finds the count at zero. A sector whose data bit
+0 comes while the count is not zero, for example while the first beat of a sector whose mark was missed has
+not yet arrived, has no first beat of its own at the head, even where a first beat is there, and adds one to
+the count. A count of 15 no longer changes until the read ends, so every later beat of the read is discarded
+rather than given to the wrong sector. A first beat met after data bit 0 belongs to the next sector, so it
+stays at the head and the sector's missing bits count as an underrun. An underrun while known-data LMS is
+enabled sets the sticky underrun bit.
 
 The alignment FIFO (512 x 16 bits) holds the two samples of every issued step until pass 1 has
 delivered that step's LLRs, in order. From there the samples travel with the noise predictor's pipeline.
