@@ -29,7 +29,10 @@ module als_csr_sva (
     input logic [ 1:0] cap_use_lane1,
     input logic [ 1:0] cap_wr_s2,
     input logic [10:0] cap_word0_s2,
-    input logic [10:0] cap_word1_s2
+    input logic [10:0] cap_word1_s2,
+    input logic [ 1:0] cap_sor_s1,
+    input logic [ 1:0] cap_first_s1,
+    input logic [ 5:0] cap_pos
 );
 
   default clocking cb @(posedge clk);
@@ -152,6 +155,40 @@ module als_csr_sva (
   a_cap_read_refused :
   assert property (pready_o && paddr_i[15] && ($past(!cap_done, 2) || pwrite_i) |-> pslverr_o);
 
+  // CAPPOS: the read position of capture step 0, counted here on its own from the steps at the capture
+  logic [5:0] pos_next;
+  logic [5:0] pos_lane0;
+  logic [5:0] pos_lane1;
+  logic [5:0] pos_after;
+  logic       step0_lane0;
+  logic       step0_lane1;
+
+  always_comb begin
+    pos_lane0 = cap_sor_s1[0] ? 6'd0 : pos_next;
+    pos_lane1 = cap_sor_s1[1] ? 6'd0 : (cap_vld_s1[0] ? pos_lane0 + 6'd1 : pos_next);
+    pos_after = cap_vld_s1[1] ? pos_lane1 + 6'd1 : (cap_vld_s1[0] ? pos_lane0 + 6'd1 : pos_next);
+    step0_lane0 = cap_vld_s1[0] && !cap_sor_s1[0] && cap_first_s1[0] && cap_state == 2'd1;
+    step0_lane1 = cap_vld_s1[1] && !cap_sor_s1[1] && cap_first_s1[1] && !step0_lane0 &&
+        (cap_state == 2'd1 || cap_vld_s1[0] && cap_sor_s1[0] && cap_state == 2'd2);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pos_next <= 6'd0;
+    else pos_next <= pos_after;
+  end
+
+  a_cap_pos_lane0 :
+  assert property (step0_lane0 |=> cap_pos == $past(pos_lane0));
+
+  a_cap_pos_lane1 :
+  assert property (step0_lane1 |=> cap_pos == $past(pos_lane1));
+
+  a_cap_pos_held :
+  assert property (!step0_lane0 && !step0_lane1 |=> $stable(cap_pos));
+
+  c_cap_pos_lane1 :
+  cover property (step0_lane1);
+
 endmodule
 
 bind als_csr als_csr_sva u_als_csr_sva (
@@ -185,5 +222,8 @@ bind als_csr als_csr_sva u_als_csr_sva (
     .cap_use_lane1(u_cap.use_lane1),
     .cap_wr_s2    (u_cap.wr_s2),
     .cap_word0_s2 (u_cap.wr_word_s2[0]),
-    .cap_word1_s2 (u_cap.wr_word_s2[1])
+    .cap_word1_s2 (u_cap.wr_word_s2[1]),
+    .cap_sor_s1   (u_cap.sor_s1),
+    .cap_first_s1 (u_cap.first_s1),
+    .cap_pos      (u_cap.pos_o)
 );

@@ -126,6 +126,7 @@ module als_csr (
   localparam [15:0] A_DROPCNT2 = 16'h0054;
   localparam [15:0] A_ENDCNT1 = 16'h0058;
   localparam [15:0] A_ENDCNT2 = 16'h005C;
+  localparam [15:0] A_CAPPOS = 16'h0060;
 
   // control registers
   reg                 lms_en_q;
@@ -214,6 +215,7 @@ module als_csr (
   wire [31:0] cap_rdata;
   wire cap_busy;
   wire cap_done;
+  wire [ALS_CAP_POS_W-1:0] cap_pos;
 
   als_csr_cap u_cap (
       .clk           (clk),
@@ -226,7 +228,8 @@ module als_csr (
       .rd_ok_o       (cap_rd_ok),
       .rd_data_o     (cap_rdata),
       .busy_o        (cap_busy),
-      .done_o        (cap_done)
+      .done_o        (cap_done),
+      .pos_o         (cap_pos)
   );
 
   reg reg_hit_s0;
@@ -279,6 +282,7 @@ module als_csr (
       A_DROPCNT2: reg_rdata_s0 = {16'd0, drop_cnt2_q};
       A_ENDCNT1: reg_rdata_s0 = {16'd0, end_cnt1_q};
       A_ENDCNT2: reg_rdata_s0 = {16'd0, end_cnt2_q};
+      A_CAPPOS: reg_rdata_s0 = {{(32 - ALS_CAP_POS_W) {1'b0}}, cap_pos};
       default: reg_hit_s0 = 1'b0;
     endcase
   end

@@ -13,7 +13,8 @@ module als_csr_cap (
     output wire        rd_ok_o,
     output reg  [31:0] rd_data_o,
     output wire        busy_o,
-    output wire        done_o
+    output wire        done_o,
+    output reg  [ 5:0] pos_o
 );
 
   `include "als_defs.vh"
@@ -69,23 +70,39 @@ module als_csr_cap (
   reg [INDEX_W-1:0] count_q;
   reg               last_s2;
 
+  // read step number modulo the window, of the next step and of capture step 0
+  localparam [ALS_CAP_POS_W-1:0] POS_ONE = {{(ALS_CAP_POS_W - 1) {1'b0}}, 1'b1};
+  reg [ALS_CAP_POS_W-1:0] step_pos_q;
+
   assign busy_o = (state_q == CAP_ARMED) || (state_q == CAP_FILL) || last_s2;
   assign done_o = (state_q == CAP_DONE) && !last_s2;
 
   // both lanes in issue order
-  reg [        1:0] state_nx;
-  reg [INDEX_W-1:0] count_nx;
-  reg [        1:0] lane_wr;
-  reg [INDEX_W-1:0] lane_index[0:1];
-  reg               last_nx;
+  reg [              1:0] state_nx;
+  reg [      INDEX_W-1:0] count_nx;
+  reg [              1:0] lane_wr;
+  reg [      INDEX_W-1:0] lane_index  [0:1];
+  reg                     last_nx;
+  reg [ALS_CAP_POS_W-1:0] lane_pos;
+  reg [ALS_CAP_POS_W-1:0] step_pos_nx;
+  reg [ALS_CAP_POS_W-1:0] pos_nx;
 
   always @(*) begin
     state_nx = state_q;
     count_nx = count_q;
-    last_nx  = 1'b0;
+    last_nx = 1'b0;
+    step_pos_nx = step_pos_q;
+    pos_nx = pos_o;
     for (lane = 0; lane < 2; lane = lane + 1) begin
       lane_wr[lane] = 1'b0;
       lane_index[lane] = (state_nx == CAP_FILL) ? count_nx : {INDEX_W{1'b0}};
+      lane_pos = sor_s1[lane] ? {ALS_CAP_POS_W{1'b0}} : step_pos_nx;
+      if (vld_s1[lane]) begin
+        step_pos_nx = lane_pos + POS_ONE;
+      end
+      if (vld_s1[lane] && state_nx == CAP_ARMED && !sor_s1[lane] && first_s1[lane]) begin
+        pos_nx = lane_pos;
+      end
       if (vld_s1[lane] && (state_nx == CAP_ARMED || state_nx == CAP_FILL)) begin
         if (sor_s1[lane]) begin
           state_nx = CAP_ARMED;
@@ -113,9 +130,13 @@ module als_csr_cap (
     if (!rst_n) begin
       state_q <= CAP_IDLE;
       count_q <= {INDEX_W{1'b0}};
+      step_pos_q <= {ALS_CAP_POS_W{1'b0}};
+      pos_o <= {ALS_CAP_POS_W{1'b0}};
     end else begin
       state_q <= state_nx;
       count_q <= count_nx;
+      step_pos_q <= step_pos_nx;
+      pos_o <= pos_nx;
     end
   end
 

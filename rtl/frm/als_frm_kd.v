@@ -39,7 +39,7 @@ module als_frm_kd #(
   reg [BIT_AW:0] rd_bit_q;
   reg live_q;
   reg discard_q;
-  reg skip_q;
+  reg [ALS_KD_DROP_W-1:0] drop_q;
 
   // Beats enter the fifo two cycles after they are accepted. The framing sees a bit three cycles after
   // its sample reaches als_frm, so only beats accepted up to ALS_FRONT_LAT cycles after the sample's
@@ -82,12 +82,17 @@ module als_frm_kd #(
     end
   end
 
+  // first beats still to be discarded, one per sector that never consumed its own
+  localparam [ALS_KD_DROP_W-1:0] DROP_ZERO = {ALS_KD_DROP_W{1'b0}};
+  localparam [ALS_KD_DROP_W-1:0] DROP_ONE = {{(ALS_KD_DROP_W - 1) {1'b0}}, 1'b1};
+  localparam [ALS_KD_DROP_W-1:0] DROP_MAX = ALS_KD_DROP_MAX[ALS_KD_DROP_W-1:0];
+
   // take one known bit per data bit
   reg [1:0] used;
   reg [1:0] taken;
   reg live;
   reg discard;
-  reg skip;
+  reg [ALS_KD_DROP_W-1:0] drop;
   reg under;
   reg [LANES-1:0] kb;
   reg [LANES-1:0] kv;
@@ -95,30 +100,32 @@ module als_frm_kd #(
     used = 2'd0;
     live = live_q;
     discard = discard_q;
-    skip = skip_q;
+    drop = drop_q;
     under = 1'b0;
     kb = {LANES{1'b0}};
     kv = {LANES{1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
       if (dat_s3_i[i]) begin
         if (first_s3_i[i]) begin
-          // without its first beat at the head the sector's own beats are dropped when they come
+          // A first beat at the head belongs to an earlier sector while any is counted, so the sector
+          // is counted too and its own beats are dropped when they come. Beats still being discarded
+          // count as absent, which makes that an underrun.
           live = 1'b0;
           discard = 1'b1;
-          skip = 1'b1;
-          if (!have[used]) begin
-            under = 1'b1;
-          end else if (cand_head[used]) begin
+          if (have[used] && cand_head[used] && drop == DROP_ZERO) begin
             live = 1'b1;
             discard = 1'b0;
-            skip = 1'b0;
+          end else begin
+            under = !have[used] || discard_q;
+            if (drop != DROP_MAX) begin
+              drop = drop + DROP_ONE;
+            end
           end
         end else if (live && (!have[used] || cand_head[used])) begin
           // a first beat ends the sector early and is kept for the next sector
           under = 1'b1;
           live = 1'b0;
           discard = 1'b1;
-          skip = 1'b0;
         end
         if (live) begin
           kb[i] = cand_bit[used];
@@ -131,9 +138,9 @@ module als_frm_kd #(
     // drop one beat per cycle while discarding, nothing is consumed then
     taken = used;
     if (discard_q && discard && have[0]) begin
-      if (skip || rd_bit_q[0] || !heads_q[rd_bit_q[BIT_AW-1:1]]) begin
-        if (cand_head[0]) begin
-          skip = 1'b0;
+      if (drop != DROP_ZERO || rd_bit_q[0] || !heads_q[rd_bit_q[BIT_AW-1:1]]) begin
+        if (cand_head[0] && drop != DROP_MAX) begin
+          drop = drop - DROP_ONE;
         end
         taken = rd_bit_q[0] ? 2'd1 : 2'd2;
       end else begin
@@ -145,17 +152,18 @@ module als_frm_kd #(
     if (miss_s3_i) begin
       live = 1'b0;
       discard = 1'b1;
-      skip = 1'b1;
+      if (drop != DROP_MAX) begin
+        drop = drop + DROP_ONE;
+      end
     end
     if (trunc_s3_i) begin
       live = 1'b0;
       discard = 1'b1;
-      skip = 1'b0;
     end
     if (end_s3_i) begin
       live = 1'b0;
       discard = 1'b0;
-      skip = 1'b0;
+      drop = DROP_ZERO;
     end
   end
 
@@ -172,7 +180,7 @@ module als_frm_kd #(
       level_q <= {(BIT_AW + 1) {1'b0}};
       live_q <= 1'b0;
       discard_q <= 1'b0;
-      skip_q <= 1'b0;
+      drop_q <= DROP_ZERO;
       kb_s4_o <= {LANES{1'b0}};
       kv_s4_o <= {LANES{1'b0}};
       under_o <= 1'b0;
@@ -198,7 +206,7 @@ module als_frm_kd #(
       end
       live_q <= live;
       discard_q <= discard;
-      skip_q <= skip;
+      drop_q <= drop;
       kb_s4_o <= kb;
       kv_s4_o <= kv;
       under_o <= under;

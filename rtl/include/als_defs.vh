@@ -94,6 +94,8 @@ localparam integer ALS_LATENCY_DEFAULT = 590;
 localparam integer ALS_SECTOR_BITS = 36864;
 localparam integer ALS_SYNC_W = 32;
 localparam integer ALS_KD_FIFO_BITS = 64;
+localparam integer ALS_KD_DROP_W = 4;
+localparam integer ALS_KD_DROP_MAX = 15;
 localparam integer ALS_STEP_FIFO_DEPTH = 512;
 localparam integer ALS_ALIGN1_DEPTH = 512;
 
@@ -126,5 +128,6 @@ localparam integer ALS_NNP_LAT = 21;
 localparam integer ALS_APB_AW = 16;
 localparam integer ALS_CAP_STEPS = 4096;
 localparam integer ALS_CAP_W = 39;
+localparam integer ALS_CAP_POS_W = 6;
 
 /* verilator lint_on UNUSEDPARAM */

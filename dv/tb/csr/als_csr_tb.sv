@@ -5,6 +5,8 @@ module als_csr_tb;
   localparam int A_CTRL = 'h0004;
   localparam int A_STATUS = 'h0008;
   localparam int A_LATENCY = 'h0010;
+  localparam int A_CAPPOS = 'h0060;
+  localparam int WINDOW_STEPS = 64;
   localparam int STATUS_IDLE = 'h10;
   localparam int CTRL_CAP_ARM = 8;
   localparam int STATUS_BUSY = 1 << 8;
@@ -170,6 +172,10 @@ module als_csr_tb;
   int             m_restarts = 0;
   int             m_restarts_lane1 = 0;
   int             m_step0_lane1 = 0;
+  int             m_read_pos = 0;
+  int             m_cappos = 0;
+  int             m_cappos_prev = 0;
+  int             cappos_exact = 0;
   bit             vis_busy             [        4];
   bit             vis_done             [        4];
   bit             vis_valid            [        4];
@@ -183,6 +189,8 @@ module als_csr_tb;
   endfunction
 
   function automatic void model_step(logic [46:0] s, longint serial, longint t, int lane);
+    int pos = s[SR_SOR] ? 0 : m_read_pos;
+    m_read_pos = (pos + 1) % WINDOW_STEPS;
     if (m_state != M_ARMED && m_state != M_FILL) return;
     if (s[SR_SOR]) begin
       if (m_state == M_FILL) m_restarts++;
@@ -195,6 +203,8 @@ module als_csr_tb;
       m_state = M_FILL;
       m_index = 0;
       m_step0_serial = serial;
+      m_cappos_prev = m_cappos;
+      m_cappos = pos;
       if (lane == 1) m_step0_lane1++;
     end
     m_mem[m_index] = expected_record(s);
@@ -361,6 +371,14 @@ module als_csr_tb;
           (vis_done[ring_first] ? STATUS_DONE : 0);
     end else if (op.addr == A_LATENCY) begin
       want = 32'd590;
+    end else if (op.addr == A_CAPPOS) begin
+      // the old or the new position while a step 0 is on its way, the new one once the capture is done
+      if (vis_done[ring_first]) begin
+        want = 32'(m_cappos);
+        cappos_exact++;
+      end else begin
+        want = rdata === 32'(m_cappos_prev) ? 32'(m_cappos_prev) : 32'(m_cappos);
+      end
     end
     if (op.write) want = '0;
     checks++;
@@ -527,6 +545,7 @@ module als_csr_tb;
   endtask
 
   task automatic read_all_capture();
+    apb_push(1'b0, A_CAPPOS, '0);
     for (int i = 0; i < 2 * CAP_STEPS; i++) apb_push(1'b0, CAP_BASE + 4 * i, '0);
     wait_apb_idle();
   endtask
@@ -544,6 +563,8 @@ module als_csr_tb;
     apb_push(1'b1, random_capture_addr(), $urandom);
     apb_push(1'b1, random_capture_addr(), $urandom, 4'h7);
     apb_push(1'b1, A_CTRL, CTRL_CAP_ARM, 4'hE);
+    apb_push(1'b1, A_CAPPOS, $urandom);
+    apb_push(1'b0, A_CAPPOS, '0);
     apb_push(1'b0, A_CTRL, '0);
     apb_push(1'b0, A_STATUS, '0);
     wait_apb_idle();
@@ -552,7 +573,7 @@ module als_csr_tb;
   // random transfers while the stream runs
   task automatic random_traffic(int n, bit allow_arm);
     for (int i = 0; i < n; i++) begin
-      int choice = $urandom_range(0, 9);
+      int choice = $urandom_range(0, 10);
       if (!allow_arm && choice == 6) choice = 5;
       case (choice)
         0, 1, 2: apb_push(1'b0, random_capture_addr(), '0);
@@ -561,6 +582,7 @@ module als_csr_tb;
         6: arm();
         7: apb_push(1'b1, random_capture_addr(), $urandom);
         8: apb_push(1'b1, A_CTRL, 32'($urandom_range(0, 3)));
+        9: apb_push(1'b0, A_CAPPOS, '0);
         default: apb_push(1'b0, A_LATENCY, '0);
       endcase
       wait_apb_idle();
@@ -580,6 +602,9 @@ module als_csr_tb;
     paused   = 1'b0;
     m_state  = M_IDLE;
     lms_bits = 2'b00;
+    m_read_pos = 0;
+    m_cappos = 0;
+    m_cappos_prev = 0;
     repeat (hold) @(negedge clk);
     in_reset = 1'b0;
     first_setup_pending = 1'b1;
@@ -773,10 +798,12 @@ module als_csr_tb;
     if (m_captures == 0) fail("no capture completed");
     if (reads_data == 0) fail("no capture read returned data");
     if (reads_refused == 0) fail("no capture read was refused");
+    if (cappos_exact == 0) fail("CAPPOS never read while a capture was done");
     $display("capture reads set up 0 to 5 cycles after step 4,095: %0d %0d %0d %0d %0d %0d",
              edge_read_hits[0], edge_read_hits[1], edge_read_hits[2], edge_read_hits[3],
              edge_read_hits[4], edge_read_hits[5]);
-    $display("step 0 on lane 1: %0d, restarts on lane 1: %0d", m_step0_lane1, m_restarts_lane1);
+    $display("step 0 on lane 1: %0d, restarts on lane 1: %0d, CAPPOS read %0d times while done", m_step0_lane1,
+             m_restarts_lane1, cappos_exact);
     $display(
         "captures %0d, restarts %0d, arms taken %0d, ignored %0d, capture reads %0d with data, %0d refused",
         m_captures, m_restarts, arms_taken, arms_ignored, reads_data, reads_refused);
