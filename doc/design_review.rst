@@ -7,7 +7,7 @@ N7, and the top-level testbench found N8. The noise predictor, the second pass, 
 the equalizer delay, the clamped loop word and the shorter detector schedule were reviewed in the same way
 before they were merged, which gave V1 to V7. The capture SRAM, the known-data timing rule, the read-gate
 gap and the overrun point were reviewed in the same way, which gave C1 to C10, and the bank ownership proof
-found F1. Each row gives the failing case, its severity, the fix now
+found F1. A later code review gave C11, and the review of its fix gave D1 and D2. Each row gives the failing case, its severity, the fix now
 in the architecture manual, and the test or run that covers it. A test named here as planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
 
@@ -272,9 +272,13 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - The records hold no read step number, so firmware cannot place the detector's windows and warm-ups
        as pass 1 did, and its pass-1 LLRs, the predictor's inputs, differ where a warm-up has not converged.
      - serious
-     - open; the step number of capture step 0 (mod 64) needs a register, or the capture must start at a
-       window boundary
-     - none
+     - CAPPOS holds the read step number of capture step 0 modulo 64, written when step 0 is taken.
+     - ``capture_slip`` and ``capture_rearm`` top-level tests (CAPPOS against the model, pass 1 repeated
+       from the records read back and CAPPOS equal to the model's pass-1 LLRs of those steps);
+       ``test-model`` capture cases (the same repeat on random data, and on 1010 data with the default
+       noise, where windows moved by 32 steps change 529 of 3,968 LLRs); ``test-csr`` (CAPPOS against an
+       independent count); ``a_cap_pos_lane0``, ``a_cap_pos_lane1`` and ``a_cap_pos_held`` in the
+       register checker
    * - C6
      - A read aborted in the last 64 data bits of sector ``s`` leaves the first beat of ``s + 1`` at the
        head of the known-data FIFO, and a retry of ``s`` trains on the bits of ``s + 1`` with valid flags set.
@@ -309,6 +313,29 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - open; a read of 320 track-2 slips followed by the minimum gap
      - none
+   * - C11
+     - Track 1 misses the mark of sector ``s`` before any of its known data has arrived, and data bit 0 of
+       ``s + 1`` finds no first beat. The RTL kept one skip flag where the model kept a count, so it
+       discarded the first beat of ``s`` only, stopped at that of ``s + 1`` and gave it to ``s + 2`` with
+       valid flags.
+     - serious
+     - Sectors whose own first beat was never consumed are counted, the discard passes over that many
+       first beats, and a count of 15 holds until the read ends. The RTL keeps the count.
+     - ``kd_miss_pending`` top-level test (every known bit against the model at pass 1)
+   * - D1
+     - Known-data LMS, track-2 known data stalled from before data bit 0 of the last sector of a read that
+       the gate then truncates. If the count of first beats to discard were not cleared at the read's end,
+       the next read's first sector would lose its known bits, and every later sector of that read too.
+     - serious
+     - The count is cleared when a read ends, together with the known-data FIFOs, in RTL and model.
+     - ``kd_count_reset`` top-level test
+   * - D2
+     - The text gave a sector whose missed predecessor's beats are still arriving as the example of a data
+       bit 0 met with the count not zero, but the missed sector's first beat is taken at the miss, so the
+       count is already zero there and the older non-first-head rule applies.
+     - minor
+     - The example names a counted sector whose own first beat has not yet arrived.
+     - none; text only, the outcome is the same
    * - F1
      - A swap applied in the first access cycle of an APB write to the free bank made that bank active, and
        the write, whose error was decided in that cycle, landed in it in the second cycle.

@@ -102,6 +102,16 @@ Top-level tests
    * - ``config_values``
      - LATENCY, DET, LOOP, PREEQ and LMS written to other legal values and read back before a truncated
        read with decision-directed LMS
+   * - ``kd_miss_pending``
+     - track 1 misses the mark of sector 0 and gets no known-data beat until after data bit 0 of sector
+       1, so sector 1 is counted while sector 0's first beat is still to be discarded
+   * - ``swap_gap``
+     - two sectors at -5x10^-4, SWAP written once STATUS shows both tracks out of their data fields,
+       banks that differ in FIR taps, targets and perceptron weights, and the first step on the new bank
+       stamped with the intake cycle that the swap rule gives
+   * - ``kd_count_reset``
+     - track-2 known data withheld through the first of two truncated reads, so that read ends with a
+       sector counted for discard, and every track-2 known bit of the second read valid
 
 Coverage
 --------

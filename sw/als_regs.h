@@ -24,6 +24,7 @@
 #define ALS_DROPCNT2 0x0054u
 #define ALS_ENDCNT1 0x0058u
 #define ALS_ENDCNT2 0x005Cu
+#define ALS_CAPPOS 0x0060u
 
 /* reset values */
 #define ALS_ID_VALUE 0x414C5301u
@@ -134,5 +135,12 @@
 #define ALS_CAP_SLIP2 1u
 #define ALS_CAP_SLIP1 2u
 #define ALS_CAP_PAD 3u
+
+/* CAPPOS, valid while STATUS.CAP_DONE is set: capture step i is step (STEP + i) mod 64 of its detector
+   window, a window starts at every i with (STEP + i) mod 64 == 0, and pass 1 warms up over the 32 steps
+   on either side of it */
+#define ALS_CAPPOS_STEP(word) ((word) & 0x3Fu)
+#define ALS_WINDOW_STEPS 64u
+#define ALS_WARMUP_STEPS 32u
 
 #endif

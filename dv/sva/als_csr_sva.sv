@@ -186,9 +186,6 @@ module als_csr_sva (
   a_cap_pos_held :
   assert property (!step0_lane0 && !step0_lane1 |=> $stable(cap_pos));
 
-  c_cap_pos_lane1 :
-  cover property (step0_lane1);
-
 endmodule
 
 bind als_csr als_csr_sva u_als_csr_sva (

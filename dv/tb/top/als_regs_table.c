@@ -27,6 +27,7 @@ static const struct {
     {"DROPCNT2", ALS_DROPCNT2, 0u},
     {"ENDCNT1", ALS_ENDCNT1, 0u},
     {"ENDCNT2", ALS_ENDCNT2, 0u},
+    {"CAPPOS", ALS_CAPPOS, 0u},
 };
 
 int als_regs_count(void)
@@ -99,6 +100,11 @@ int als_regs_capture_lo(int step)
 int als_regs_capture_hi(int step)
 {
     return (int)ALS_CAPTURE_HI(step);
+}
+
+int als_regs_cappos(void)
+{
+    return (int)ALS_CAPPOS;
 }
 
 unsigned als_regs_ctrl_cap_arm(void)

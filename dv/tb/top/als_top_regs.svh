@@ -273,6 +273,7 @@
     apb_post(1, REG_CTRL, als_regs_ctrl_cap_arm());
     apb_drain();
     probe(0, als_regs_capture_hi(0), 0, 1);
+    apb_read(als_regs_cappos(), status);
     capture_busy_reads += 3;
   endtask
 
@@ -289,6 +290,7 @@
     int stamp_jumps = 0;
     int masked = 0;
     int previous_stamp = -1;
+    int lows[4096];
     apb_read(REG_STATUS, status);
     if ((status & 32'h300) != 32'h200) fail($sformatf("STATUS %08h after the capture, expected CAP_DONE alone", status));
     probe(0, REG_CTRL, 0, 0, 0);
@@ -306,6 +308,7 @@
         if (step >= 8) break;
       end
       if ((high & 32'hFFFF_FF80) != 0) fail($sformatf("capture step %0d high word %08h", step, high));
+      lows[step] = int'(low);
       kind = int'((low >> 24) & 3);
       stamp = int'(((high & 32'h7F) << 5) | (low >> 27));
       if (kind == 1 || kind == 2) slips++;
@@ -323,6 +326,7 @@
     if (known_wrong != 0) fail($sformatf("%0d captured track-1 steps without the written known bit", known_wrong));
     note = $sformatf("%s, %0d steps read back, %0d slip steps, %0d reads refused while filling", note, CAPTURE_STEPS,
                      slips, capture_busy_reads);
+    csr_capture_pass1(lows);
   endtask
 
   // Within the read-length limit no bit leaves pass 2 late, whatever the sink does, so the late bits

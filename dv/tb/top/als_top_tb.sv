@@ -297,7 +297,7 @@ module als_top_tb;
       bank_state = addr < BANK1_BASE ? int'((status >> 4) & 3) : int'((status >> 6) & 3);
       return bank_state != 0;
     end
-    if (addr <= 'h30 || (addr >= 'h40 && addr <= 'h5C)) return 0;
+    if (addr <= 'h30 || (addr >= 'h40 && addr <= 'h60)) return 0;
     return 1;
   endfunction
 
@@ -482,6 +482,7 @@ module als_top_tb;
       step.llr1 = llr1;
       step.llr2 = llr2;
       pass1.expected.push_back(step);
+      csr_take_step1(llr1, llr2);
     end
   endtask
 
@@ -1373,6 +1374,7 @@ module als_top_tb;
         if (!known) slip_configure(known);
         if (!known) configure_more(known);
         if (!known) kd_configure(known);
+        if (!known) configure_csr(known);
         if (!known) begin
           fail($sformatf("unknown test %s", test_name));
           conclude(0);
@@ -1618,7 +1620,7 @@ module als_top_tb;
   endtask
 
   task automatic check_access_errors();
-    int unmapped[] = '{'h0034, 'h003C, 'h0060, 'h0FFC, 'h10C0, 'h1108, 'h13FC, 'h19C0, 'h1A88, 'h1FFC,
+    int unmapped[] = '{'h0034, 'h003C, 'h0064, 'h0FFC, 'h10C0, 'h1108, 'h13FC, 'h19C0, 'h1A88, 'h1FFC,
                        'h20C0, 'h2108, 'h29C0, 'h2A88, 'h2FFC, 'h3000, 'h7FFC};
     int capture_error = 0;
 
@@ -1654,6 +1656,7 @@ module als_top_tb;
     // read-only registers take a write without an error
     probe(1, REG_ID, 32'h0, 0);
     probe(1, REG_STATUS, 32'hFFFF_FFFF, 0);
+    probe(1, als_regs_cappos(), 32'h3F, 0);
     check_reset_values("after error writes");
 
     // a free bank takes writes and reads back sign-extended
@@ -1872,6 +1875,7 @@ module als_top_tb;
   `include "als_top_slip.svh"
   `include "dv/tb/top/als_top_more.svh"
   `include "als_top_kd.svh"
+  `include "als_top_csr.svh"
 
   initial begin
     static int unsigned value = 0;
@@ -1921,6 +1925,7 @@ module als_top_tb;
       apb_post(1, REG_SYNC2, BAD_MARK);
     end
     setup_more();
+    setup_csr();
     apb_drain();
     start_channel();
     if (overflow_test) plan_stall();
@@ -1928,6 +1933,7 @@ module als_top_tb;
     if (swap_test) run_swaps();
     regs_during_run();
     run_more();
+    run_csr();
     if (reset_read >= 0) begin
       reset_at = cycle_of_index((windows[0].start + windows[0].stop) / 2) + LATENCY;
       while (cycle < reset_at) @(posedge clk);
@@ -1952,6 +1958,7 @@ module als_top_tb;
     if (test_name == "sat_counts" || test_name == "sat_deep") check_sat_clears();
     regs_final_checks();
     check_more();
+    check_csr();
     conclude(1);
   end
 
