@@ -273,12 +273,12 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        as pass 1 did, and its pass-1 LLRs, the predictor's inputs, differ where a warm-up has not converged.
      - serious
      - CAPPOS holds the read step number of capture step 0 modulo 64, written when step 0 is taken.
-     - ``capture_slip`` and ``capture_rearm`` top-level tests (CAPPOS against the model, pass 1 repeated
-       from the records read back and CAPPOS equal to the model's pass-1 LLRs of those steps);
-       ``test-model`` capture cases (the same repeat on random data, and on 1010 data with the default
-       noise, where windows moved by 32 steps change 529 of 3,968 LLRs); ``test-csr`` (CAPPOS against an
-       independent count); ``a_cap_pos_lane0``, ``a_cap_pos_lane1`` and ``a_cap_pos_held`` in the
-       register checker
+     - ``capture_slip``, ``capture_rearm`` and ``capture_1010`` top-level tests (CAPPOS against the model,
+       pass 1 repeated from the records read back and CAPPOS equal to the model's pass-1 LLRs of those
+       steps, and on 1010 data some LLRs changed by windows moved 32 steps); ``test-model`` capture cases
+       (the same repeat on random data, and on 1010 data with the default noise, where the moved windows
+       change 529 of 3,968 LLRs); ``test-csr`` (CAPPOS against an independent count);
+       ``a_cap_pos_lane0``, ``a_cap_pos_lane1`` and ``a_cap_pos_held`` in the register checker
    * - C6
      - A read aborted in the last 64 data bits of sector ``s`` leaves the first beat of ``s + 1`` at the
        head of the known-data FIFO, and a retry of ``s`` trains on the bits of ``s + 1`` with valid flags set.

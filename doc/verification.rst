@@ -109,6 +109,10 @@ Top-level tests
      - two sectors at -5x10^-4, SWAP written once STATUS shows both tracks out of their data fields,
        banks that differ in FIR taps, targets and perceptron weights, and the first step on the new bank
        stamped with the intake cycle that the swap rule gives
+   * - ``capture_1010``
+     - a capture of 1010 data at zero noise and +5x10^-4, pass 1 repeated from the records and
+       CAPPOS against the model, and again with the windows moved by 32 steps, which must change some
+       LLRs
    * - ``kd_count_reset``
      - track-2 known data withheld through the first of two truncated reads, so that read ends with a
        sector counted for discard, and every track-2 known bit of the second read valid

@@ -32,8 +32,11 @@
   longint kd_pending_beats = -1;
   longint kd_pending_resume = -1;
 
+  bit capture_moved_check = 0;
   bit kd_reset_test = 0;
   localparam int KD_RESET_BITS = 3000;
+  // the bits of the last few samples of a truncated read are never received
+  localparam int KD_RESET_MIN = KD_RESET_BITS - 16;
 
   bit swap_gap_test = 0;
   longint gap_swap_cycle = -1;
@@ -56,6 +59,8 @@
         write_sectors(3, SECTOR_DATA_BITS);
         add_read(0, 3, SECTOR_DATA_BITS, sector_start(2, SECTOR_DATA_BITS) + HEADER_SPAN + KD_PENDING_BITS, 1);
         ctrl_mode = CTRL_LMS_EN | CTRL_LMS_KD;
+        // track 1 has no valid known bit in the read, so known-data lms never runs
+        lms_adapts = 0;
         noisy_channel = 1;
         // no track-1 beat until the resume point is known, which needs the channel origin
         kd1.stall_from = -1000;
@@ -74,6 +79,18 @@
         kd2.stall_to = 1 << 30;
         kd_reset_test = 1;
         note = "track-2 known data withheld through the first of two truncated reads, which ends with a sector counted for discard";
+      end
+      "capture_1010": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 5.0e-4);
+        data_pattern = CHAN_ALL_TRANSITION;
+        plan_short_reads(1, 6000, 200);
+        capture_test = 1;
+        als_mdl_capture_enable(model, 1);
+        capture_moved_check = 1;
+        // track-2 decisions on 1010 data are not guaranteed, so the written bits are counted, not required
+        noisy_channel = 1;
+        note = "capture armed before a read of 1010 data truncated after 6000 data bits at +5e-4, zero noise";
       end
       "swap_gap": begin
         als_chan_set(chan, "noiseless", 1.0);
@@ -225,6 +242,22 @@
       fail($sformatf("%0d capture steps repeated, %0d compared, %0d differ", repeated, compared, differ));
     note = $sformatf("%s, CAPPOS %0d (read step %0d), %0d pass-1 steps repeated from the capture, %0d differ", note,
                      cappos, read_step, repeated, differ);
+
+    // On 1010 data the warm-ups do not always converge, so windows placed half a window off change
+    // some llrs. On random data they change none, and only the CAPPOS comparison itself can fail.
+    if (capture_moved_check) begin
+      int moved1[4096];
+      int moved2[4096];
+      int moved_valid[4096];
+      int moved = 0;
+      void'(als_mdl_capture_pass1(lo, CAPTURE_STEPS, int'((cappos + 32) & 63), int'((det >> 8) & 15), own[0],
+                                  cross_word[0], own[1], cross_word[1], moved1, moved2, moved_valid));
+      for (int step = 0; step < CAPTURE_STEPS; step++)
+        if (valid[step] != 0 && moved_valid[step] != 0 && (moved1[step] != llr1[step] || moved2[step] != llr2[step]))
+          moved++;
+      if (moved == 0) fail("windows moved by 32 steps change no repeated llr, so the check cannot see CAPPOS");
+      note = $sformatf("%s, %0d differ with the windows moved by 32 steps", note, moved);
+    end
   endtask
 
   // at the end, before the last comparison
@@ -260,13 +293,13 @@
       check_known_sectors(known1, 2);
       check_known_sectors(known2, 2);
       for (int sector = 0; sector < 2; sector++)
-        if (known1.valid_of(sector) < KD_RESET_BITS || known1.invalid[sector] != 0 || known1.wrong_of(sector) != 0)
+        if (known1.valid_of(sector) < KD_RESET_MIN || known1.invalid[sector] != 0 || known1.wrong_of(sector) != 0)
           fail($sformatf("track 1: sector %0d has %0d valid and %0d invalid known bits, %0d wrong", sector,
                          known1.valid_of(sector), known1.invalid[sector], known1.wrong_of(sector)));
       if (known2.valid_of(0) != 0)
         fail($sformatf("track 2: first read's sector has %0d valid known bits without a beat", known2.valid_of(0)));
       // a count left over from the first read would make the second read's sector discard its own beats
-      if (known2.valid_of(1) < KD_RESET_BITS || known2.invalid[1] != 0 || known2.wrong_of(1) != 0)
+      if (known2.valid_of(1) < KD_RESET_MIN || known2.invalid[1] != 0 || known2.wrong_of(1) != 0)
         fail($sformatf("track 2: second read's sector has %0d valid and %0d invalid known bits, %0d wrong",
                        known2.valid_of(1), known2.invalid[1], known2.wrong_of(1)));
       if ((end_sticky & als_regs_sticky_under(2)) == 0) fail("sticky UNDER2 clear after data bit 0 found no beat");

@@ -168,6 +168,7 @@ module als_top_tb;
   bit traffic_test = 1;
   bit noisy_channel = 0;
   int unsigned ctrl_mode = 0;
+  bit lms_adapts = 1;
   int unsigned loaded_bank[int];
   known_check known1;
   known_check known2;
@@ -1483,7 +1484,8 @@ module als_top_tb;
       if (!frozen && value != start) changed++;
     end
     if (defined == 0) fail("the model defines no coefficient read of the active bank");
-    if (changed == 0) fail("lms changed no coefficient");
+    if (changed == 0 && lms_adapts) fail("lms changed no coefficient");
+    if (changed != 0 && !lms_adapts) fail($sformatf("lms changed %0d coefficients without valid known data", changed));
     note = $sformatf("%s, %0d coefficients compared, %0d adapted", note, defined, changed);
   endtask
 
