@@ -16,6 +16,8 @@ module als_frm_sva (
     input logic         kd2_first_i,
     input logic [  6:0] kd1_level,
     input logic [  6:0] kd2_level,
+    input logic [  3:0] kd1_drop,
+    input logic [  3:0] kd2_drop,
     input logic         read_gate_i,
     input logic         kd_end_s3,
     input logic         accept_s2,
@@ -365,6 +367,22 @@ module als_frm_sva (
   a_kd_ready_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !kd1_ready_o && !kd2_ready_o);
 
+  // first beats to discard: cleared at a read's end, one up or down a cycle, and held at 15
+  a_kd_drop_clear :
+  assert property (kd_end_s3 |=> kd1_drop == 4'd0 && kd2_drop == 4'd0);
+
+  a_kd1_drop_step :
+  assert property (!kd_end_s3 |=> int'(kd1_drop) - int'($past(kd1_drop)) inside {-1, 0, 1});
+
+  a_kd2_drop_step :
+  assert property (!kd_end_s3 |=> int'(kd2_drop) - int'($past(kd2_drop)) inside {-1, 0, 1});
+
+  a_kd1_drop_held :
+  assert property (kd1_drop == 4'd15 && !kd_end_s3 |=> kd1_drop == 4'd15);
+
+  a_kd2_drop_held :
+  assert property (kd2_drop == 4'd15 && !kd_end_s3 |=> kd2_drop == 4'd15);
+
   // issued stream: stamps within a read and the padding count
   logic [11:0] last_stamp;
   logic last_bank;
@@ -520,6 +538,8 @@ bind als_frm als_frm_sva u_als_frm_sva (
     .kd2_first_i   (kd2_first_i),
     .kd1_level     (u_kd1.level_q),
     .kd2_level     (u_kd2.level_q),
+    .kd1_drop      (u_kd1.drop_q),
+    .kd2_drop      (u_kd2.drop_q),
     .read_gate_i   (read_gate_i),
     .kd_end_s3     (end_s3_q),
     .accept_s2     (accept_s2),
