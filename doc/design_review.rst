@@ -278,7 +278,9 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        steps, and on 1010 data some LLRs changed by windows moved 32 steps); ``test-model`` capture cases
        (the same repeat on random data, and on 1010 data with the default noise, where the moved windows
        change 529 of 3,968 LLRs); ``test-csr`` (CAPPOS against an independent count);
-       ``a_cap_pos_lane0``, ``a_cap_pos_lane1`` and ``a_cap_pos_held`` in the register checker
+       ``a_cap_pos_lane0``, ``a_cap_pos_lane1`` and ``a_cap_pos_held`` in the register checker. On the
+       design before the fix ``capture_1010`` got PSLVERR at 0x0060, and with the position taken as 0,
+       3,738 of 3,968 repeated LLRs differed from the model's.
    * - C6
      - A read aborted in the last 64 data bits of sector ``s`` leaves the first beat of ``s + 1`` at the
        head of the known-data FIFO, and a retry of ``s`` trains on the bits of ``s + 1`` with valid flags set.
@@ -321,14 +323,18 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - Sectors whose own first beat was never consumed are counted, the discard passes over that many
        first beats, and a count of 15 holds until the read ends. The RTL keeps the count.
-     - ``kd_miss_pending`` top-level test (every known bit against the model at pass 1)
+     - ``kd_miss_pending`` top-level test (every known bit against the model at pass 1; on the design
+       before the fix the pass-1 records differed from step 75,372 on, where sector 2 carried sector 1's
+       known bits as valid, and the test failed with 7,462 errors); ``a_kd_drop_clear``,
+       ``a_kd1_drop_step`` and ``a_kd1_drop_held`` with their track-2 twins in the framing checker
    * - D1
      - Known-data LMS, track-2 known data stalled from before data bit 0 of the last sector of a read that
        the gate then truncates. If the count of first beats to discard were not cleared at the read's end,
        the next read's first sector would lose its known bits, and every later sector of that read too.
      - serious
      - The count is cleared when a read ends, together with the known-data FIFOs, in RTL and model.
-     - ``kd_count_reset`` top-level test
+     - ``kd_count_reset`` top-level test (passes on the design before the fix too, whose skip flag was
+       also cleared at a read's end)
    * - D2
      - The text gave a sector whose missed predecessor's beats are still arriving as the example of a data
        bit 0 met with the count not zero, but the missed sector's first beat is taken at the miss, so the
