@@ -126,6 +126,20 @@ Top-level tests
      - two full sectors with the default noise at +5x10^-4 or -5x10^-4, track 2 delayed by half a bit from
        bit 300 of the second preamble on. T2_LOCK must be set at the step and fall within 256 bits of it,
        and LOCKLOSS must be set at the second sector's mark
+   * - ``kd_miss_pending``
+     - track 1 misses the mark of sector 0 and gets no known-data beat until after data bit 0 of sector
+       1, so sector 1 is counted while sector 0's first beat is still to be discarded
+   * - ``swap_gap``
+     - two sectors at -5x10^-4, SWAP written once STATUS shows both tracks out of their data fields,
+       banks that differ in FIR taps, targets and perceptron weights, and the first step on the new bank
+       stamped with the intake cycle that the swap rule gives
+   * - ``capture_1010``
+     - a capture of 1010 data at zero noise and +5x10^-4, pass 1 repeated from the records and
+       CAPPOS against the model, and again with the windows moved by 32 steps, which must change some
+       LLRs
+   * - ``kd_count_reset``
+     - track-2 known data withheld through the first of two truncated reads, so that read ends with a
+       sector counted for discard, and every track-2 known bit of the second read valid
 
 Coverage
 --------

@@ -169,6 +169,7 @@ module als_top_tb;
   bit traffic_test = 1;
   bit noisy_channel = 0;
   int unsigned ctrl_mode = 0;
+  bit lms_adapts = 1;
   int unsigned loaded_bank[int];
   known_check known1;
   known_check known2;
@@ -298,7 +299,7 @@ module als_top_tb;
       bank_state = addr < BANK1_BASE ? int'((status >> 4) & 3) : int'((status >> 6) & 3);
       return bank_state != 0;
     end
-    if (addr <= 'h30 || (addr >= 'h40 && addr <= 'h5C)) return 0;
+    if (addr <= 'h30 || (addr >= 'h40 && addr <= 'h60)) return 0;
     return 1;
   endfunction
 
@@ -483,6 +484,7 @@ module als_top_tb;
       step.llr1 = llr1;
       step.llr2 = llr2;
       pass1.expected.push_back(step);
+      csr_take_step1(llr1, llr2);
     end
   endtask
 
@@ -1377,6 +1379,7 @@ module als_top_tb;
         if (!known) kd_configure(known);
         if (!known) configure_alltrans(known);
         if (!known) configure_loop(known);
+        if (!known) configure_csr(known);
         if (!known) begin
           fail($sformatf("unknown test %s", test_name));
           conclude(0);
@@ -1485,7 +1488,8 @@ module als_top_tb;
       if (!frozen && value != start) changed++;
     end
     if (defined == 0) fail("the model defines no coefficient read of the active bank");
-    if (changed == 0) fail("lms changed no coefficient");
+    if (changed == 0 && lms_adapts) fail("lms changed no coefficient");
+    if (changed != 0 && !lms_adapts) fail($sformatf("lms changed %0d coefficients without valid known data", changed));
     note = $sformatf("%s, %0d coefficients compared, %0d adapted", note, defined, changed);
   endtask
 
@@ -1622,7 +1626,7 @@ module als_top_tb;
   endtask
 
   task automatic check_access_errors();
-    int unmapped[] = '{'h0034, 'h003C, 'h0060, 'h0FFC, 'h10C0, 'h1108, 'h13FC, 'h19C0, 'h1A88, 'h1FFC,
+    int unmapped[] = '{'h0034, 'h003C, 'h0064, 'h0FFC, 'h10C0, 'h1108, 'h13FC, 'h19C0, 'h1A88, 'h1FFC,
                        'h20C0, 'h2108, 'h29C0, 'h2A88, 'h2FFC, 'h3000, 'h7FFC};
     int capture_error = 0;
 
@@ -1658,6 +1662,7 @@ module als_top_tb;
     // read-only registers take a write without an error
     probe(1, REG_ID, 32'h0, 0);
     probe(1, REG_STATUS, 32'hFFFF_FFFF, 0);
+    probe(1, als_regs_cappos(), 32'h3F, 0);
     check_reset_values("after error writes");
 
     // a free bank takes writes and reads back sign-extended
@@ -1878,6 +1883,7 @@ module als_top_tb;
   `include "als_top_kd.svh"
   `include "als_top_alltrans.svh"
   `include "als_top_loop.svh"
+  `include "als_top_csr.svh"
 
   initial begin
     static int unsigned value = 0;
@@ -1928,6 +1934,7 @@ module als_top_tb;
     end
     setup_more();
     setup_loop();
+    setup_csr();
     apb_drain();
     start_channel();
     if (overflow_test) plan_stall();
@@ -1937,6 +1944,7 @@ module als_top_tb;
     run_more();
     run_alltrans();
     run_loop();
+    run_csr();
     if (reset_read >= 0) begin
       reset_at = cycle_of_index((windows[0].start + windows[0].stop) / 2) + LATENCY;
       while (cycle < reset_at) @(posedge clk);
@@ -1963,6 +1971,7 @@ module als_top_tb;
     check_more();
     check_alltrans();
     check_loop();
+    check_csr();
     conclude(1);
   end
 
