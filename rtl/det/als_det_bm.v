@@ -38,7 +38,7 @@ module als_det_bm #(
   // step fields and target bank
   wire [1:0] step_type = rec_i[ALS_SR_TYPE_LSB+:2];
   wire [ALS_BIN_W-1:0] step_bin = rec_i[ALS_SR_BIN_LSB+:ALS_BIN_W];
-  wire [63:0] target = rec_i[ALS_SR_BANK] ? csr_tgt1_i : csr_tgt0_i;
+  wire [ALS_TGT_WORD_W-1:0] target = rec_i[ALS_SR_BANK] ? csr_tgt1_i : csr_tgt0_i;
 
   // weight of the newer cross bit, 32 for track-2 slips and 0 for track-1 slips
   reg [5:0] weight;
@@ -51,26 +51,26 @@ module als_det_bm #(
   end
 
   wire signed [6:0] weight_s = {1'b0, weight};
-  wire signed [7:0] c0 = target[39:32];
-  wire signed [7:0] c1 = target[47:40];
-  wire signed [7:0] d0 = target[55:48];
-  wire signed [7:0] d1 = target[63:56];
+  wire signed [ALS_TGT_W-1:0] c0 = target[ALS_TGT_C0_LSB+:ALS_TGT_W];
+  wire signed [ALS_TGT_W-1:0] c1 = target[ALS_TGT_C1_LSB+:ALS_TGT_W];
+  wire signed [ALS_TGT_W-1:0] d0 = target[ALS_TGT_D0_LSB+:ALS_TGT_W];
+  wire signed [ALS_TGT_W-1:0] d1 = target[ALS_TGT_D1_LSB+:ALS_TGT_W];
 
   // s1 registers
   reg s1_vld_q;
   reg s1_bwd_q;
   reg [TAG_W-1:0] s1_tag_q;
   reg [1:0] s1_type_q;
-  reg signed [7:0] s1_y1_q;
-  reg signed [7:0] s1_y2_q;
-  reg signed [7:0] s1_g0_q;
-  reg signed [7:0] s1_g1_q;
-  reg signed [7:0] s1_f0_q;
-  reg signed [7:0] s1_f1_q;
-  reg signed [7:0] s1_c0_q;
-  reg signed [7:0] s1_c1_q;
-  reg signed [7:0] s1_d0_q;
-  reg signed [7:0] s1_d1_q;
+  reg signed [ALS_Y_W-1:0] s1_y1_q;
+  reg signed [ALS_Y_W-1:0] s1_y2_q;
+  reg signed [ALS_TGT_W-1:0] s1_g0_q;
+  reg signed [ALS_TGT_W-1:0] s1_g1_q;
+  reg signed [ALS_TGT_W-1:0] s1_f0_q;
+  reg signed [ALS_TGT_W-1:0] s1_f1_q;
+  reg signed [ALS_TGT_W-1:0] s1_c0_q;
+  reg signed [ALS_TGT_W-1:0] s1_c1_q;
+  reg signed [ALS_TGT_W-1:0] s1_d0_q;
+  reg signed [ALS_TGT_W-1:0] s1_d1_q;
   reg signed [PROD_W-1:0] s1_tc0_q;
   reg signed [PROD_W-1:0] s1_tc1_q;
   reg signed [PROD_W-1:0] s1_td0_q;
@@ -93,10 +93,10 @@ module als_det_bm #(
   always @(posedge clk) begin
     s1_y1_q  <= rec_i[ALS_SR_Y1_LSB+:ALS_Y_W];
     s1_y2_q  <= rec_i[ALS_SR_Y2_LSB+:ALS_Y_W];
-    s1_g0_q  <= target[7:0];
-    s1_g1_q  <= target[15:8];
-    s1_f0_q  <= target[23:16];
-    s1_f1_q  <= target[31:24];
+    s1_g0_q  <= target[ALS_TGT_G0_LSB+:ALS_TGT_W];
+    s1_g1_q  <= target[ALS_TGT_G1_LSB+:ALS_TGT_W];
+    s1_f0_q  <= target[ALS_TGT_F0_LSB+:ALS_TGT_W];
+    s1_f1_q  <= target[ALS_TGT_F1_LSB+:ALS_TGT_W];
     s1_c0_q  <= c0;
     s1_c1_q  <= c1;
     s1_d0_q  <= d0;

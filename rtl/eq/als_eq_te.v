@@ -53,13 +53,13 @@ module als_eq_te (
 
   wire rd_s15 = rd_q[DLY-1];
   wire sor_s15 = sor_q[DLY-1];
-  wire [15:0] tgt_s15 = bank_q[DLY-1] ? csr_tgt1_i : csr_tgt0_i;
+  wire [ALS_TGT_PAIR_W-1:0] tgt_s15 = bank_q[DLY-1] ? csr_tgt1_i : csr_tgt0_i;
   wire [ALS_Y_W-1:0] y0_s15 = y1_q[PAIR_W*(DLY-1)+:ALS_Y_W];
   wire [ALS_Y_W-1:0] y1_s15 = y1_q[PAIR_W*(DLY-1)+ALS_Y_W+:ALS_Y_W];
 
   // own target taps as decision weights
-  wire [ALS_TGT_W-1:0] g0 = tgt_s15[ALS_TGT_W-1:0];
-  wire [ALS_TGT_W-1:0] g1 = tgt_s15[2*ALS_TGT_W-1:ALS_TGT_W];
+  wire [ALS_TGT_W-1:0] g0 = tgt_s15[0+:ALS_TGT_W];
+  wire [ALS_TGT_W-1:0] g1 = tgt_s15[ALS_TGT_W+:ALS_TGT_W];
   wire [SHAPE_W-1:0] g0_pos = {{2{g0[ALS_TGT_W-1]}}, g0};
   wire [SHAPE_W-1:0] g1_pos = {{2{g1[ALS_TGT_W-1]}}, g1};
   wire [SHAPE_W-1:0] g0_neg = -g0_pos;

@@ -114,8 +114,10 @@ module als_frm (
   reg [ALS_Y_W-1:0] y1_last_q;
   reg [1:0] phase_q;
 
-  wire [7:0] g1_in = eq_bank_i ? csr_tgt1_i[15:8] : csr_tgt0_i[15:8];
-  wire [7:0] f1_in = eq_bank_i ? csr_tgt1_i[31:24] : csr_tgt0_i[31:24];
+  wire [ALS_TGT_W-1:0] g1_in = eq_bank_i ? csr_tgt1_i[ALS_TGT_G1_LSB+:ALS_TGT_W] :
+      csr_tgt0_i[ALS_TGT_G1_LSB+:ALS_TGT_W];
+  wire [ALS_TGT_W-1:0] f1_in = eq_bank_i ? csr_tgt1_i[ALS_TGT_F1_LSB+:ALS_TGT_W] :
+      csr_tgt0_i[ALS_TGT_F1_LSB+:ALS_TGT_W];
   wire [2:0] y2_num = {1'b0, samples_of(eq_kind_i[1:0])} + {1'b0, samples_of(eq_kind_i[3:2])};
   wire [2:0] y2_vld = prefix3(y2_num);
   wire [1:0] phase = eq_sor_i ? 2'd0 : phase_q;
@@ -193,8 +195,8 @@ module als_frm (
   reg [3:0] kind_s1_q;
   reg [7:0] bin_s1_q;
   reg noslip_s1_q;
-  reg [2*ALS_Y_W-1:0] y1_s1_q;
-  reg [23:0] y2_s1_q;
+  reg [ALS_Y1_W-1:0] y1_s1_q;
+  reg [ALS_Y2_W-1:0] y2_s1_q;
   reg [2:0] vld2_s1_q;
   reg [ALS_Y_W-1:0] y1_prev_s1_q;
   reg [ALS_STAMP_W-1:0] stamp_s1_q;
@@ -211,8 +213,8 @@ module als_frm (
       kind_s1_q <= 4'd0;
       bin_s1_q <= 8'd0;
       noslip_s1_q <= 1'b0;
-      y1_s1_q <= {2 * ALS_Y_W{1'b0}};
-      y2_s1_q <= 24'd0;
+      y1_s1_q <= {ALS_Y1_W{1'b0}};
+      y2_s1_q <= {ALS_Y2_W{1'b0}};
       vld2_s1_q <= 3'd0;
       y1_prev_s1_q <= {ALS_Y_W{1'b0}};
       stamp_s1_q <= {ALS_STAMP_W{1'b0}};
@@ -220,7 +222,7 @@ module als_frm (
     end else begin
       cycle_q <= cycle_q + 1'b1;
       if (eq_rd_i) begin
-        y1_last_q <= eq_y1_i[15:8];
+        y1_last_q <= eq_y1_i[ALS_Y_W+:ALS_Y_W];
         phase_q   <= phase + 1'b1;
       end
       rd_s1_q <= eq_rd_i;
@@ -245,8 +247,8 @@ module als_frm (
       .rd_s1_i      (rd_s1_q),
       .sor_s1_i     (sor_s1_q),
       .bank_s1_i    (bank_s1_q),
-      .own0_i       (csr_tgt0_i[31:16]),
-      .own1_i       (csr_tgt1_i[31:16]),
+      .own0_i       (csr_tgt0_i[ALS_TGT_F0_LSB+:ALS_TGT_PAIR_W]),
+      .own1_i       (csr_tgt1_i[ALS_TGT_F0_LSB+:ALS_TGT_PAIR_W]),
       .vld_s1_i     (vld2_s1_q),
       .dec_s1_i     (dec2_s1),
       .y2_s1_i      (y2_s1_q),
@@ -335,8 +337,8 @@ module als_frm (
   reg [3:0] kind_s2_q;
   reg [7:0] bin_s2_q;
   reg noslip_s2_q;
-  reg [2*ALS_Y_W-1:0] y1_s2_q;
-  reg [23:0] y2_s2_q;
+  reg [ALS_Y1_W-1:0] y1_s2_q;
+  reg [ALS_Y2_W-1:0] y2_s2_q;
   reg [2:0] vld2_s2_q;
   reg [1:0] dec1_s2_q;
   reg [2:0] dec2_s2_q;
@@ -352,8 +354,8 @@ module als_frm (
       kind_s2_q <= 4'd0;
       bin_s2_q <= 8'd0;
       noslip_s2_q <= 1'b0;
-      y1_s2_q <= {2 * ALS_Y_W{1'b0}};
-      y2_s2_q <= 24'd0;
+      y1_s2_q <= {ALS_Y1_W{1'b0}};
+      y2_s2_q <= {ALS_Y2_W{1'b0}};
       vld2_s2_q <= 3'd0;
       dec1_s2_q <= 2'd0;
       dec2_s2_q <= 3'd0;

@@ -112,7 +112,7 @@ module als_frm_form (
   reg [ALS_STAMP_W-1:0] stamp_s3_q;
   reg [2*ALS_Y_W-1:0] y1_s3_q;
   reg [ALS_Y_W-1:0] y1_prev_s3_q;
-  reg [23:0] y2_s3_q;
+  reg [ALS_Y2_W-1:0] y2_s3_q;
   reg [2:0] vld2_s3_q;
   reg first_s3_q;
 
@@ -131,7 +131,7 @@ module als_frm_form (
       stamp_s3_q <= {ALS_STAMP_W{1'b0}};
       y1_s3_q <= {2 * ALS_Y_W{1'b0}};
       y1_prev_s3_q <= {ALS_Y_W{1'b0}};
-      y2_s3_q <= 24'd0;
+      y2_s3_q <= {ALS_Y2_W{1'b0}};
       vld2_s3_q <= 3'd0;
       first_s3_q <= 1'b0;
     end else begin
@@ -202,7 +202,7 @@ module als_frm_form (
   reg [5:0] slot_t2_s4_q;
   reg close_s4_q;
   reg [3*ALS_SR_W-1:0] rec_s4_q;
-  reg [23:0] y2_s4_q;
+  reg [ALS_Y2_W-1:0] y2_s4_q;
   reg [2:0] vld2_s4_q;
   reg [2:0] dat2_s4_q;
   reg [2:0] first2_s4_q;
@@ -218,7 +218,7 @@ module als_frm_form (
       slot_t2_s4_q <= 6'd0;
       close_s4_q <= 1'b0;
       rec_s4_q <= {3 * ALS_SR_W{1'b0}};
-      y2_s4_q <= 24'd0;
+      y2_s4_q <= {ALS_Y2_W{1'b0}};
       vld2_s4_q <= 3'd0;
       dat2_s4_q <= 3'd0;
       first2_s4_q <= 3'd0;

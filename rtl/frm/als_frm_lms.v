@@ -38,6 +38,8 @@ module als_frm_lms (
 
   localparam integer TERM_W = 16;
   localparam integer SUM_W = 18;
+  localparam signed [SUM_W-1:0] ERR_HI = (1 <<< (ALS_LMS_E_W - 1)) - 1;
+  localparam signed [SUM_W-1:0] ERR_LO = -(1 <<< (ALS_LMS_E_W - 1));
 
   integer i;
   integer n;
@@ -49,9 +51,9 @@ module als_frm_lms (
   reg noslip_s3_q;
   reg [3:0] bin_s3_q;
   reg bank_s3_q;
-  reg [63:0] tgt_s3_q;
+  reg [ALS_TGT_WORD_W-1:0] tgt_s3_q;
   reg [ALS_Y_W-1:0] y1_s3_q;
-  reg [23:0] y2_s3_q;
+  reg [ALS_Y2_W-1:0] y2_s3_q;
   reg [2:0] vld2_s3_q;
   reg [1:0] dec1_s3_q;
   reg [2:0] dec2_s3_q;
@@ -65,9 +67,9 @@ module als_frm_lms (
       noslip_s3_q <= 1'b0;
       bin_s3_q <= 4'd0;
       bank_s3_q <= 1'b0;
-      tgt_s3_q <= 64'd0;
+      tgt_s3_q <= {ALS_TGT_WORD_W{1'b0}};
       y1_s3_q <= {ALS_Y_W{1'b0}};
-      y2_s3_q <= 24'd0;
+      y2_s3_q <= {ALS_Y2_W{1'b0}};
       vld2_s3_q <= 3'd0;
       dec1_s3_q <= 2'd0;
       dec2_s3_q <= 3'd0;
@@ -141,7 +143,7 @@ module als_frm_lms (
       dec1_s4_q <= {sor_s3_q ? 1'b0 : dec1_hist_q, dec1_s3_q[0], dec1_s3_q[1]};
       dec2_s4_q <= dec2_hist;
       y1_s4_q <= y1_s3_q;
-      y2_s4_q <= y2_s3_q[8*last_t2+:8];
+      y2_s4_q <= y2_s3_q[ALS_Y_W*last_t2+:ALS_Y_W];
     end
   end
 
@@ -181,15 +183,14 @@ module als_frm_lms (
   wire [2:0] kv1 = {sor_s4_q ? 1'b0 : kv1_hist_q, kv1_s4_i[0], kv1_s4_i[1]};
 
   // interpolated target terms for the step's bin
-  wire [63:0] tgt = tgt_s3_q;
-  wire signed [7:0] g0 = tgt[7:0];
-  wire signed [7:0] g1 = tgt[15:8];
-  wire signed [7:0] f0 = tgt[23:16];
-  wire signed [7:0] f1 = tgt[31:24];
-  wire signed [7:0] c0 = tgt[39:32];
-  wire signed [7:0] c1 = tgt[47:40];
-  wire signed [7:0] d0 = tgt[55:48];
-  wire signed [7:0] d1 = tgt[63:56];
+  wire signed [ALS_TGT_W-1:0] g0 = tgt_s3_q[ALS_TGT_G0_LSB+:ALS_TGT_W];
+  wire signed [ALS_TGT_W-1:0] g1 = tgt_s3_q[ALS_TGT_G1_LSB+:ALS_TGT_W];
+  wire signed [ALS_TGT_W-1:0] f0 = tgt_s3_q[ALS_TGT_F0_LSB+:ALS_TGT_W];
+  wire signed [ALS_TGT_W-1:0] f1 = tgt_s3_q[ALS_TGT_F1_LSB+:ALS_TGT_W];
+  wire signed [ALS_TGT_W-1:0] c0 = tgt_s3_q[ALS_TGT_C0_LSB+:ALS_TGT_W];
+  wire signed [ALS_TGT_W-1:0] c1 = tgt_s3_q[ALS_TGT_C1_LSB+:ALS_TGT_W];
+  wire signed [ALS_TGT_W-1:0] d0 = tgt_s3_q[ALS_TGT_D0_LSB+:ALS_TGT_W];
+  wire signed [ALS_TGT_W-1:0] d1 = tgt_s3_q[ALS_TGT_D1_LSB+:ALS_TGT_W];
   wire signed [6:0] wt = {2'b00, bin_s3_q, 1'b1};
   wire signed [6:0] wt_rest = 7'sd32 - wt;
 
@@ -263,8 +264,8 @@ module als_frm_lms (
 
   reg go_s5_q;
   reg bank_s5_q;
-  reg [7:0] y1_s5_q;
-  reg [7:0] y2_s5_q;
+  reg [ALS_Y_W-1:0] y1_s5_q;
+  reg [ALS_Y_W-1:0] y2_s5_q;
   reg signed [SUM_W-1:0] sum1_s5_q;
   reg signed [SUM_W-1:0] sum2_s5_q;
 
@@ -272,8 +273,8 @@ module als_frm_lms (
     if (!rst_n) begin
       go_s5_q   <= 1'b0;
       bank_s5_q <= 1'b0;
-      y1_s5_q   <= 8'd0;
-      y2_s5_q   <= 8'd0;
+      y1_s5_q   <= {ALS_Y_W{1'b0}};
+      y2_s5_q   <= {ALS_Y_W{1'b0}};
       sum1_s5_q <= {SUM_W{1'b0}};
       sum2_s5_q <= {SUM_W{1'b0}};
     end else begin
@@ -289,16 +290,16 @@ module als_frm_lms (
   // round to the sample scale, error, saturate
   wire signed [SUM_W-1:0] exp1 = (sum1_s5_q + 18'sd16) >>> 5;
   wire signed [SUM_W-1:0] exp2 = (sum2_s5_q + 18'sd16) >>> 5;
-  wire signed [SUM_W-1:0] err1 = {{(SUM_W - 8) {y1_s5_q[7]}}, y1_s5_q} - exp1;
-  wire signed [SUM_W-1:0] err2 = {{(SUM_W - 8) {y2_s5_q[7]}}, y2_s5_q} - exp2;
+  wire signed [SUM_W-1:0] err1 = {{(SUM_W - ALS_Y_W) {y1_s5_q[ALS_Y_W-1]}}, y1_s5_q} - exp1;
+  wire signed [SUM_W-1:0] err2 = {{(SUM_W - ALS_Y_W) {y2_s5_q[ALS_Y_W-1]}}, y2_s5_q} - exp2;
 
   function automatic [ALS_LMS_E_W-1:0] sat9;
     input signed [SUM_W-1:0] value;
     begin
-      if (value > 255) begin
-        sat9 = 9'h0ff;
-      end else if (value < -256) begin
-        sat9 = 9'h100;
+      if (value > ERR_HI) begin
+        sat9 = ALS_LMS_E_MAX;
+      end else if (value < ERR_LO) begin
+        sat9 = ALS_LMS_E_MIN;
       end else begin
         sat9 = value[ALS_LMS_E_W-1:0];
       end

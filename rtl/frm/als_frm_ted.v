@@ -20,12 +20,15 @@ module als_frm_ted (
   localparam integer D_W = ALS_TGT_W + 2;
   localparam integer PROD_W = ALS_Y_W + D_W;
   localparam integer SUM_W = PROD_W + 3;
+  localparam signed [SUM_W-1:0] TED_HI = (1 <<< (ALS_TED_W - 1)) - 1;
+  localparam signed [SUM_W-1:0] TED_LO = -(1 <<< (ALS_TED_W - 1));
 
   // own target of track 2 for this cycle's samples
-  wire [7:0] f0 = bank_s1_i ? own1_i[7:0] : own0_i[7:0];
-  wire [7:0] f1 = bank_s1_i ? own1_i[15:8] : own0_i[15:8];
-  wire signed [D_W-1:0] f0_ext = {{2{f0[7]}}, f0};
-  wire signed [D_W-1:0] f1_ext = {{2{f1[7]}}, f1};
+  wire [ALS_TGT_PAIR_W-1:0] own = bank_s1_i ? own1_i : own0_i;
+  wire [ALS_TGT_W-1:0] f0 = own[0+:ALS_TGT_W];
+  wire [ALS_TGT_W-1:0] f1 = own[ALS_TGT_W+:ALS_TGT_W];
+  wire signed [D_W-1:0] f0_ext = {{2{f0[ALS_TGT_W-1]}}, f0};
+  wire signed [D_W-1:0] f1_ext = {{2{f1[ALS_TGT_W-1]}}, f1};
 
   reg [ALS_Y_W-1:0] y_last_q;
   reg dec_last_q;
@@ -36,8 +39,8 @@ module als_frm_ted (
   reg dec_prev;
   reg [D_W-1:0] shaped_prev;
   reg [D_W-1:0] shaped_cur;
-  reg [3*ALS_Y_W-1:0] z_old;
-  reg [3*ALS_Y_W-1:0] z_new;
+  reg [ALS_Y2_W-1:0] z_old;
+  reg [ALS_Y2_W-1:0] z_new;
   reg [3*D_W-1:0] d_old;
   reg [3*D_W-1:0] d_new;
   always @* begin : p_operands
@@ -46,8 +49,8 @@ module als_frm_ted (
     dec_prev = sor_s1_i ? 1'b0 : dec_last_q;
     shaped_prev = sor_s1_i ? -(f0_ext + f1_ext) : shaped_last_q;
     shaped_cur = shaped_prev;
-    z_old = {3 * ALS_Y_W{1'b0}};
-    z_new = {3 * ALS_Y_W{1'b0}};
+    z_old = {ALS_Y2_W{1'b0}};
+    z_new = {ALS_Y2_W{1'b0}};
     d_old = {3 * D_W{1'b0}};
     d_new = {3 * D_W{1'b0}};
     for (i = 0; i < 3; i = i + 1) begin
@@ -64,8 +67,8 @@ module als_frm_ted (
     end
   end
 
-  reg [3*ALS_Y_W-1:0] z_old_s2_q;
-  reg [3*ALS_Y_W-1:0] z_new_s2_q;
+  reg [ALS_Y2_W-1:0] z_old_s2_q;
+  reg [ALS_Y2_W-1:0] z_new_s2_q;
   reg [3*D_W-1:0] d_old_s2_q;
   reg [3*D_W-1:0] d_new_s2_q;
   reg rd_s2_q;
@@ -102,8 +105,8 @@ module als_frm_ted (
       y_last_q <= {ALS_Y_W{1'b0}};
       dec_last_q <= 1'b0;
       shaped_last_q <= {D_W{1'b0}};
-      z_old_s2_q <= {3 * ALS_Y_W{1'b0}};
-      z_new_s2_q <= {3 * ALS_Y_W{1'b0}};
+      z_old_s2_q <= {ALS_Y2_W{1'b0}};
+      z_new_s2_q <= {ALS_Y2_W{1'b0}};
       d_old_s2_q <= {3 * D_W{1'b0}};
       d_new_s2_q <= {3 * D_W{1'b0}};
       rd_s2_q <= 1'b0;
@@ -117,18 +120,18 @@ module als_frm_ted (
         dec_last_q <= dec_prev;
         shaped_last_q <= shaped_prev;
       end
-      z_old_s2_q <= rd_s1_i ? z_old : {3 * ALS_Y_W{1'b0}};
-      z_new_s2_q <= rd_s1_i ? z_new : {3 * ALS_Y_W{1'b0}};
+      z_old_s2_q <= rd_s1_i ? z_old : {ALS_Y2_W{1'b0}};
+      z_new_s2_q <= rd_s1_i ? z_new : {ALS_Y2_W{1'b0}};
       d_old_s2_q <= d_old;
       d_new_s2_q <= d_new;
       rd_s2_q <= rd_s1_i;
       prod_s3_q <= prod_s2;
       rd_s3_q <= rd_s2_q;
       frm_ted_vld_o <= rd_s3_q;
-      if (scaled_s3 > 1023) begin
-        frm_ted_o <= 11'h3ff;
-      end else if (scaled_s3 < -1024) begin
-        frm_ted_o <= 11'h400;
+      if (scaled_s3 > TED_HI) begin
+        frm_ted_o <= ALS_TED_MAX;
+      end else if (scaled_s3 < TED_LO) begin
+        frm_ted_o <= ALS_TED_MIN;
       end else begin
         frm_ted_o <= scaled_s3[ALS_TED_W-1:0];
       end

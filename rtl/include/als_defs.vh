@@ -7,6 +7,10 @@ localparam integer ALS_LANES = 2;
 localparam integer ALS_T2_LANES = 3;
 localparam integer ALS_RI_W = 8;
 localparam integer ALS_Y_W = 8;
+localparam integer ALS_Y1_W = ALS_LANES * ALS_Y_W;
+localparam integer ALS_Y2_W = ALS_T2_LANES * ALS_Y_W;
+localparam [ALS_Y_W-1:0] ALS_Y_MAX = {1'b0, {(ALS_Y_W - 1) {1'b1}}};
+localparam [ALS_Y_W-1:0] ALS_Y_MIN = {1'b1, {(ALS_Y_W - 1) {1'b0}}};
 
 // equalizer
 localparam integer ALS_TAPS = 12;
@@ -23,6 +27,21 @@ localparam integer ALS_MAIN_TAP = 5;
 localparam integer ALS_TGT_W = 8;
 localparam integer ALS_TE_W = 10;
 localparam integer ALS_LMS_E_W = 9;
+localparam [ALS_LMS_E_W-1:0] ALS_LMS_E_MAX = {1'b0, {(ALS_LMS_E_W - 1) {1'b1}}};
+localparam [ALS_LMS_E_W-1:0] ALS_LMS_E_MIN = {1'b1, {(ALS_LMS_E_W - 1) {1'b0}}};
+
+// target word, one signed tap per byte
+localparam integer ALS_TGT_TAPS = 8;
+localparam integer ALS_TGT_WORD_W = ALS_TGT_TAPS * ALS_TGT_W;
+localparam integer ALS_TGT_PAIR_W = 2 * ALS_TGT_W;
+localparam integer ALS_TGT_G0_LSB = 0;
+localparam integer ALS_TGT_G1_LSB = ALS_TGT_G0_LSB + ALS_TGT_W;
+localparam integer ALS_TGT_F0_LSB = ALS_TGT_G1_LSB + ALS_TGT_W;
+localparam integer ALS_TGT_F1_LSB = ALS_TGT_F0_LSB + ALS_TGT_W;
+localparam integer ALS_TGT_C0_LSB = ALS_TGT_F1_LSB + ALS_TGT_W;
+localparam integer ALS_TGT_C1_LSB = ALS_TGT_C0_LSB + ALS_TGT_W;
+localparam integer ALS_TGT_D0_LSB = ALS_TGT_C1_LSB + ALS_TGT_W;
+localparam integer ALS_TGT_D1_LSB = ALS_TGT_D0_LSB + ALS_TGT_W;
 
 // timing loop
 localparam integer ALS_TAU_FRAC = 24;
@@ -30,6 +49,8 @@ localparam integer ALS_TAU_W = 28;
 localparam integer ALS_MU_W = 6;
 localparam integer ALS_BIN_W = 4;
 localparam integer ALS_TED_W = 11;
+localparam [ALS_TED_W-1:0] ALS_TED_MAX = {1'b0, {(ALS_TED_W - 1) {1'b1}}};
+localparam [ALS_TED_W-1:0] ALS_TED_MIN = {1'b1, {(ALS_TED_W - 1) {1'b0}}};
 localparam integer ALS_LOOP_DLY_ACQ = 10;
 localparam integer ALS_LOOP_DLY_TRK = 16;
 localparam integer ALS_LOOP_W_MAX = (1 << (ALS_TAU_FRAC - 2)) - 1;
@@ -118,6 +139,8 @@ localparam integer ALS_NN_B_NUM = 34;
 localparam integer ALS_NN_NUM = ALS_NN_W_NUM + ALS_NN_B_NUM;
 localparam integer ALS_NN_ACC_W = 21;
 localparam integer ALS_NN_ACT_W = 8;
+localparam [ALS_NN_ACT_W-1:0] ALS_NN_ACT_MAX = {1'b0, {(ALS_NN_ACT_W - 1) {1'b1}}};
+localparam [ALS_NN_ACT_W-1:0] ALS_NN_ACT_MIN = {1'b1, {(ALS_NN_ACT_W - 1) {1'b0}}};
 localparam integer ALS_NN_SHIFT_W = 16;
 localparam integer ALS_NN_TANH_SEG = 32;
 localparam integer ALS_NNP_LAT = 21;

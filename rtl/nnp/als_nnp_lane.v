@@ -146,10 +146,12 @@ module als_nnp_lane (
       {est[ACT_W-1], est[0+:ACT_W]};
   wire [ALS_Y_W:0] diff2 = {step[ALS_SR_Y2_LSB+ALS_Y_W-1], step[ALS_SR_Y2_LSB+:ALS_Y_W]} -
       {est[2*ACT_W-1], est[ACT_W+:ACT_W]};
-  wire [ALS_Y_W-1:0] clean1 = !has_y1 ? 8'h00 : (diff1[ALS_Y_W:ALS_Y_W-1] == 2'b01) ? 8'h7f :
-      (diff1[ALS_Y_W:ALS_Y_W-1] == 2'b10) ? 8'h80 : diff1[ALS_Y_W-1:0];
-  wire [ALS_Y_W-1:0] clean2 = !has_y2 ? 8'h00 : (diff2[ALS_Y_W:ALS_Y_W-1] == 2'b01) ? 8'h7f :
-      (diff2[ALS_Y_W:ALS_Y_W-1] == 2'b10) ? 8'h80 : diff2[ALS_Y_W-1:0];
+  wire [ALS_Y_W-1:0] clean1 = !has_y1 ? {ALS_Y_W{1'b0}} :
+      (diff1[ALS_Y_W:ALS_Y_W-1] == 2'b01) ? ALS_Y_MAX :
+      (diff1[ALS_Y_W:ALS_Y_W-1] == 2'b10) ? ALS_Y_MIN : diff1[ALS_Y_W-1:0];
+  wire [ALS_Y_W-1:0] clean2 = !has_y2 ? {ALS_Y_W{1'b0}} :
+      (diff2[ALS_Y_W:ALS_Y_W-1] == 2'b01) ? ALS_Y_MAX :
+      (diff2[ALS_Y_W:ALS_Y_W-1] == 2'b10) ? ALS_Y_MIN : diff2[ALS_Y_W-1:0];
 
   assign vld_o  = vld_est;
   assign step_o = {clean2, clean1, step[0+:ALS_SR_CTL_W]};

@@ -33,8 +33,8 @@ module als_nnp_layer #(
   // stages: products, carry-save tree, final add with shift and saturation, activation
   localparam integer STG_SAVE = 1;
   localparam integer DEPTH = STG_SAVE + 2 + TANH;
-  localparam signed [SUM_W-1:0] ACT_MAX = 127;
-  localparam signed [SUM_W-1:0] ACT_MIN = -128;
+  localparam signed [SUM_W-1:0] ACT_HI = (1 <<< (ACT_W - 1)) - 1;
+  localparam signed [SUM_W-1:0] ACT_LO = -(1 <<< (ACT_W - 1));
 
   // stage valids and banks
   reg [DEPTH-1:0] vld_q;
@@ -114,7 +114,7 @@ module als_nnp_layer #(
       );
 
       wire signed [SUM_W-1:0] scaled = $signed(total) >>> shift_act;
-      wire [ACT_W-1:0] u = (scaled > ACT_MAX) ? 8'h7f : (scaled < ACT_MIN) ? 8'h80 :
+      wire [ACT_W-1:0] u = (scaled > ACT_HI) ? ALS_NN_ACT_MAX : (scaled < ACT_LO) ? ALS_NN_ACT_MIN :
           scaled[ACT_W-1:0];
 
       reg [ACT_W-1:0] u_q;

@@ -30,6 +30,8 @@ module als_nnp_window (
   localparam integer PL_W = PL_L2 + ALS_LLR_W;
   localparam integer X_W = ALS_NN_IN * ALS_NN_ACT_W;
   localparam integer PLACES = 4;
+  localparam signed [ALS_LLR_W-1:0] ACT_HI = (1 <<< (ALS_NN_ACT_W - 1)) - 1;
+  localparam signed [ALS_LLR_W-1:0] ACT_LO = -(1 <<< (ALS_NN_ACT_W - 1));
 
   function automatic idle;
     input [PL_W-1:0] place;
@@ -44,8 +46,8 @@ module als_nnp_window (
     reg signed [ALS_LLR_W-1:0] scaled;
     begin
       scaled = $signed(llr) >>> shift;
-      if (scaled > 14'sd127) llr_in = 8'h7f;
-      else if (scaled < -14'sd128) llr_in = 8'h80;
+      if (scaled > ACT_HI) llr_in = ALS_NN_ACT_MAX;
+      else if (scaled < ACT_LO) llr_in = ALS_NN_ACT_MIN;
       else llr_in = scaled[ALS_NN_ACT_W-1:0];
     end
   endfunction
