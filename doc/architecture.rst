@@ -352,8 +352,10 @@ so ``r'`` carries one fraction bit. The timing error of cycle ``c`` is formed fr
 emitted samples of ``z[j-1] D[j] - z[j] D[j-1]``. During acquisition, the first ``ACQ_LEN`` cycles of a
 read, ``z[j] = sat8((p0 r2'[j] + p1 r2'[j-1] + p2 r2'[j-2] + 64) >>> 7)`` with the pre-equalizer taps of
 the loop register, ``D[j] = +1`` when ``z[j] >= 0`` and otherwise -1, and the error is ``sat11(M)``. In
-tracking ``z = y2``, ``D[j] = f0 B^[j] + f1 B^[j-1]`` from the early decisions of track 2, and the error is
-``sat11((M + 16) >>> 5)``. The shaped decisions remove the bias of ``-f1`` per sample that bare signs give.
+tracking ``z[j] = y2[j] - x2[j]``, the sample less its estimated cross-track part (section Framing and
+steps), ``D[j] = f0 B^[j] + f1 B^[j-1]`` from the early decisions of track 2, and the error is
+``sat11((M + 16) >>> 5)``. The shaped decisions remove the bias of ``-f1`` per sample that bare signs give,
+and removing ``x2`` keeps the track-1 pattern in ``y2`` from acting as pattern noise on the loop.
 The acquisition error keeps sign decisions, because the preamble is a 2T pattern. Shaped decisions (``S``
 and ``D``) are formed once, with the target of the bank their sample carries. The tracking gain is
 proportional to ``f0^2 + f1^2``. The default gains assume about 1,700, and other targets need TRK_KP and
@@ -410,9 +412,40 @@ coasting loop grow past half a bit, after which the decisions follow the shifted
 Framing and steps (als_frm)
 ---------------------------
 
-Early decisions come from a one-tap decision-feedback slicer per track:
-``A^[k] = +1`` when ``y1[k] - g1 A^[k-1] >= 0``, and ``B^[j] = +1`` when ``y2[j] - f1 B^[j-1] >= 0``,
-starting from -1 at each read. Each track runs its own framing state machine on its decisions.
+Early decisions come from a one-tap decision-feedback slicer per track, starting from -1 at each read.
+Decision ``A^[n]`` is taken on ``y1[n]`` and is the early decision of bit ``a[n - 5]``. Decision ``B^[j]``
+is taken on ``y2[j]`` after the estimated cross-track part ``x2[j]`` has been removed:
+
+.. code-block:: text
+
+   A^[n] = +1 when y1[n] - g1 A^[n-1] >= 0,           otherwise -1
+   B^[j] = +1 when y2[j] - x2[j] - f1 B^[j-1] >= 0,   otherwise -1
+
+The cross-track part is the track-1 share of ``E2`` for the step that takes ``y2[j]``, with early
+decisions in place of the bits. Every track-1 bit ``k`` from -5 on offers places to the track-2 samples in
+order of ``k``: a normal bit one normal place, a track-2 slip bit a slip place and then a normal place, and
+a track-1 slip bit none. Bits before the read are normal with bin 8. Sample ``y2[j]`` takes place ``j``,
+which is its step in the step pairing and puts the tail sample of a read in a place of bit ``N - 5``. For a
+place of bit ``k``:
+
+.. code-block:: text
+
+   S[j]  = (32 - t) d0 A'[k+5] + (t d0 + (32 - t) d1) A'[k+4] + t d1 A'[k+3]
+   x2[j] = (S[j] + 16) >>> 5
+
+with ``t = 2 bin[k] + 1`` for a normal place and ``t = 32`` for a slip place, which is the snapped form of
+the signal model. The taps are those of the bank that ``y2[j]`` carries. ``A'[n]`` is ``A^[n]`` if
+``y1[n]`` reaches als_frm in the intake cycle of ``y2[j]`` or earlier, -1 for ``n < 0``, and 0 otherwise.
+Only ``A'[k+5]`` of a normal place can be 0. This happens where the loop emits the sample one bit early
+because of a track-2 slip among bits ``k + 1`` to ``k + 4``, which puts bit ``k`` near bin 15 and the
+missing term near 1/32 of ``d0``, and for the tail sample.
+
+Track 1 keeps the slicer without a cross term. Its cross-track part would need the track-2 decision of the
+sample after the partner, which the loop emits in the same cycle as ``y1[n]`` or one cycle later, while the
+track-2 slicer already waits on the track-1 decisions of its cycle. The track-1 decisions do not steer the
+track-2 loop. They feed the track-1 framing, the track-1 timing error and decision-directed LMS.
+
+Each track runs its own framing state machine on its decisions.
 
 .. list-table::
    :header-rows: 1

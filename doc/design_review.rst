@@ -7,7 +7,7 @@ N7, and the top-level testbench found N8. The noise predictor, the second pass, 
 the equalizer delay, the clamped loop word and the shorter detector schedule were reviewed in the same way
 before they were merged, which gave V1 to V7. The capture SRAM, the known-data timing rule, the read-gate
 gap and the overrun point were reviewed in the same way, which gave C1 to C10, and the bank ownership proof
-found F1. Each row gives the failing case, its severity, the fix now
+found F1. The cross-track part of the track-2 early decisions gave X1. Each row gives the failing case, its severity, the fix now
 in the architecture manual, and the test or run that covers it. A test named here as planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
 
@@ -315,3 +315,13 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - A pending swap waits through both access cycles of a write to the other bank, in RTL and model.
      - ``als_csr_bank`` proof of ``make formal`` (fails on the old RTL in 6 cycles, proved on the new)
+   * - X1
+     - Cross taps into y2 of half the own main tap (15 and 4 against own taps of 29) at -5x10^-4 and zero
+       noise. The track-2 slicer and the tracking error used only the own taps, so the track-1 pattern in
+       ``y2`` acted as pattern noise on the loop, which lost lock and slipped 162 times in two sectors.
+     - serious
+     - The track-2 slicer and the tracking error remove the cross-track part estimated from the track-1
+       early decisions, with the cross taps weighted by the phase bin as in the branch metrics (sections
+       Framing and steps, Timing loop). Track 1 keeps its slicer.
+     - ``slip_pairing_pos`` and ``slip_pairing_neg`` top-level tests with the strong-crosstalk bank
+       (half the own main tap into y1 and y2)
