@@ -66,6 +66,22 @@ void als_eq_lms(als_model_t *m, const als_front_t *f, int64_t c, int j, int bin,
     m->csr.lms_last[bank] = c;
 }
 
+/* places that the track-1 bits offer to the track-2 samples, with the weight of the newer bit */
+static void place_add(als_model_t *m, int64_t k, int weight)
+{
+    m->place_bit[m->places & 63] = (int)k;
+    m->place_weight[m->places & 63] = weight;
+    m->places++;
+}
+
+/* early decision of y1[n] as seen by a track-2 sample of the cycle whose last track-1 sample is y1[last] */
+static int dec1_seen(const als_model_t *m, int64_t n, int64_t last)
+{
+    if (n < 0)
+        return -1;
+    return n <= last ? m->dec1_of[n & 63] : 0;
+}
+
 /* front stage of intake cycle c, run once the samples of c + 1 are in */
 void als_eq_front(als_model_t *m, int64_t c)
 {
@@ -77,6 +93,8 @@ void als_eq_front(als_model_t *m, int64_t c)
     int g1;
     int f0;
     int f1;
+    int d0;
+    int d1;
     int64_t te = 0;
     int64_t ted = 0;
     int lane;
@@ -102,6 +120,8 @@ void als_eq_front(als_model_t *m, int64_t c)
     g1 = als_sext(m->csr.own[bank] >> 8, 8);
     f0 = als_sext(m->csr.own[bank] >> 16, 8);
     f1 = als_sext(m->csr.own[bank] >> 24, 8);
+    d0 = als_sext(m->csr.cross[bank] >> 16, 8);
+    d1 = als_sext(m->csr.cross[bank] >> 24, 8);
 
     /* shaped decisions before the read are -1, so the shaped values are -(g0 + g1) and -(f0 + f1) */
     if (f->first) {
@@ -111,6 +131,9 @@ void als_eq_front(als_model_t *m, int64_t c)
         m->y2_prev = 0;
         m->dec2_prev = -1;
         m->shape2_prev = -(f0 + f1);
+        m->places = 0;
+        for (i = -5; i < 0; i++)
+            place_add(m, i, 17);
     }
 
     /* track 1: F11 and F21, decisions, timing error */
@@ -130,6 +153,7 @@ void als_eq_front(als_model_t *m, int64_t c)
         te += (int64_t)m->y1_prev * shape - (int64_t)y * m->shape1_prev;
         f->y1[lane] = y;
         f->dec1[lane] = d;
+        m->dec1_of[k & 63] = d;
         m->y1_prev = y;
         m->dec1_prev = d;
         m->shape1_prev = shape;
@@ -141,11 +165,27 @@ void als_eq_front(als_model_t *m, int64_t c)
         als_queue_push(&m->te, &t);
     }
 
-    /* track 2: F12 and F22, decisions, tracking error */
+    /* places of the cycle's track-1 bits, a slip place ahead of the normal one */
+    for (lane = 0; lane < 2; lane++) {
+        int64_t k = 2 * (c - f->c0) + lane;
+        if (o.kind[lane] == 1)
+            place_add(m, k, 32);
+        if (o.kind[lane] != 2)
+            place_add(m, k, 2 * o.bin[lane] + 1);
+    }
+
+    /* track 2: F12 and F22, cross-track part, decisions, tracking error */
     for (s = 0; s < o.n; s++) {
         int64_t j = o.j[s];
+        int64_t place = j - f->j0;
+        int64_t last = 2 * (c - f->c0) + 1;
+        int64_t k = m->place_bit[place & 63];
+        int t = m->place_weight[place & 63];
         int64_t sum = 0;
+        int64_t cross;
+        int x2;
         int y;
+        int z;
         int d;
         int shape;
         for (i = 0; i < ALS_TAPS; i++) {
@@ -153,13 +193,18 @@ void als_eq_front(als_model_t *m, int64_t c)
             sum += (int64_t)als_csr_coef(&m->csr, bank, 3 * ALS_TAPS + i) * als_itr_r(&m->itr, 1, f->j0, j - i);
         }
         y = (int)als_sat(als_asr(sum + 128, 8), 8);
-        d = y - f1 * m->dec2_prev >= 0 ? 1 : -1;
+        cross = (int64_t)(32 - t) * d0 * dec1_seen(m, k + 5, last) +
+                (int64_t)(t * d0 + (32 - t) * d1) * dec1_seen(m, k + 4, last) +
+                (int64_t)t * d1 * dec1_seen(m, k + 3, last);
+        x2 = (int)als_asr(cross + 16, 5);
+        z = y - x2;
+        d = z - f1 * m->dec2_prev >= 0 ? 1 : -1;
         shape = f0 * d + f1 * m->dec2_prev;
-        ted += (int64_t)m->y2_prev * shape - (int64_t)y * m->shape2_prev;
+        ted += (int64_t)m->y2_prev * shape - (int64_t)z * m->shape2_prev;
         f->j[s] = j;
         f->y2[s] = y;
         f->dec2[s] = d;
-        m->y2_prev = y;
+        m->y2_prev = z;
         m->dec2_prev = d;
         m->shape2_prev = shape;
     }

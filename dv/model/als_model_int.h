@@ -406,6 +406,10 @@ typedef struct {
     int y2_prev;
     int dec2_prev;
     int shape2_prev;
+    int dec1_of[64];
+    int place_bit[64];
+    int place_weight[64];
+    int64_t places;
     als_queue_t lms;
 
     /* back stage */

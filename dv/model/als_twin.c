@@ -174,13 +174,30 @@ struct front {
   double acq_r[3], acq_z, acq_d;
   double trk_z, trk_d, trk_bit;
   double acq_error, trk_error;
+  double *dec1;
+  long *place_bit;
+  double *place_weight;
+  long places;
 };
+
+/* a place that track-1 bit k offers to the track-2 samples, weighted by the newer bit's share */
+static void place_add(struct front *fe, long k, double weight) {
+  fe->place_bit[fe->places] = k;
+  fe->place_weight[fe->places] = weight;
+  fe->places++;
+}
+
+/* early decision of y1[n] as seen by a sample of the cycle whose last track-1 sample is y1[last] */
+static double dec1_seen(const struct front *fe, long n, long last) {
+  if (n < 0) return -1.0;
+  return n <= last && n < fe->n ? fe->dec1[n] : 0.0;
+}
 
 static void emit(struct front *fe, int type, long k, double tau) {
   const struct als_twin_config *cfg = fe->cfg;
   double p = (double)k - tau;
-  double y = 0.0, z, d, bit;
-  long i;
+  double y = 0.0, z, d, bit, w, cross;
+  long i, place, bit_k, last = 2 * (k / 2) + 1;
 
   push(&fe->r1, interpolate(fe->x1, fe->n, p));
   push(&fe->r2, interpolate(fe->x2, fe->n, p));
@@ -208,10 +225,16 @@ static void emit(struct front *fe, int type, long k, double tau) {
 
   /* tracking detector on y2 and the early decisions; the weighted form is not in the manual and
      removes the bias of f1 per sample that plain decisions give on a two-tap target */
-  bit = sign_of(y - cfg->f1 * fe->trk_bit);
+  place = fe->y2.count - 1;
+  bit_k = fe->place_bit[place];
+  w = fe->place_weight[place];
+  cross = (1.0 - w) * cfg->d0 * dec1_seen(fe, bit_k + 5, last) +
+          (w * cfg->d0 + (1.0 - w) * cfg->d1) * dec1_seen(fe, bit_k + 4, last) + w * cfg->d1 * dec1_seen(fe, bit_k + 3, last);
+  z = y - cross;
+  bit = sign_of(z - cfg->f1 * fe->trk_bit);
   d = cfg->ted_target ? (cfg->f0 * bit + cfg->f1 * fe->trk_bit) / 32.0 : bit;
-  fe->trk_error += fe->trk_z * d - y * fe->trk_d;
-  fe->trk_z = y;
+  fe->trk_error += fe->trk_z * d - z * fe->trk_d;
+  fe->trk_z = z;
   fe->trk_d = d;
   fe->trk_bit = bit;
 }
@@ -237,11 +260,16 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
   rd->samples = n;
   rd->tau = malloc((size_t)n * sizeof(double));
   rd->y1 = malloc((size_t)n * sizeof(double));
+  fe->dec1 = malloc((size_t)n * sizeof(double));
+  fe->place_bit = malloc((size_t)(2 * n + 8) * sizeof(long));
+  fe->place_weight = malloc((size_t)(2 * n + 8) * sizeof(double));
   for (k = 0; k < n; k++) {
     double s = 0.0;
     for (i = 0; i < ALS_TWIN_TAPS; i++) s += cfg->coef[0][i] * at(x1, n, k - i) + cfg->coef[1][i] * at(x2, n, k - i);
     rd->y1[k] = s / 128.0;
+    fe->dec1[k] = sign_of(rd->y1[k] - cfg->g1 * (k > 0 ? fe->dec1[k - 1] : -1.0));
   }
+  for (k = -5; k < 0; k++) place_add(fe, k, 0.5);
 
   for (c = 0; c < cycles; c++) {
     double ea = 0.0, et = 0.0, word;
@@ -262,8 +290,12 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
       if (k >= n) break;
       rd->tau[k] = tau;
       if (tau >= 9.0 / 8.0) {
+        place_add(fe, k, 1.0);
+        place_add(fe, k, fmin(fmax(tau - 1.0 + word, 0.0), 1.0));
         emit(fe, ALS_TWIN_SLIP2, k, tau);
         tau = tau - 1.0 + word;
+      } else if (tau >= -1.0 / 8.0) {
+        place_add(fe, k, fmin(fmax(tau, 0.0), 1.0));
       }
       if (tau < -1.0 / 8.0) {
         fe->list[fe->count].type = ALS_TWIN_SLIP1;
@@ -284,6 +316,9 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
   rd->y2 = fe->y2.data;
   free(fe->r1.data);
   free(fe->r2.data);
+  free(fe->dec1);
+  free(fe->place_bit);
+  free(fe->place_weight);
   rd->error = error;
   rd->cycles = cycles;
 }

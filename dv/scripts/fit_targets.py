@@ -171,10 +171,10 @@ def fixed_output(x, coefficients, scale):
     return np.clip((total + (1 << (shift - 1))) >> shift, -128, 127)
 
 
-def slicer_errors(problem, target, coefficients):
+def slicer_errors(problem, target, coefficients, removed=0.0):
     """error rate of the one-tap decision-feedback slicer of the early decisions"""
     x, own, _ = problem
-    y = x @ coefficients
+    y = x @ coefficients - removed
     previous = -1.0
     errors = 0
     for value, bit in zip(y, own[:, 0]):

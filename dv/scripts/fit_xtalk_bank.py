@@ -9,13 +9,18 @@ import numpy as np
 
 import fit_targets as fit
 
-# The cross main tap into y1 is half the own main tap. Into y2 it stays at 12, because with 14 or more the
-# track-2 tracking loop loses lock at -5x10^-4 even without noise. The second cross taps stay small, since
-# the one-tap early-decision slicer fails wherever the cross terms can reach the own main tap. The fit runs
-# on the default noisy channel, which keeps the main response on taps 5 and 6, and is checked noiseless.
+# The cross main tap into both outputs is half the own main tap. The second cross taps stay small, since
+# the track-1 slicer has no cross term and fails wherever the cross terms can reach the own main tap. The
+# fit runs on the default noisy channel, which keeps the main response on taps 5 and 6, and is checked
+# noiseless. The track-2 slicer removes the cross part, which the check does with the written bits.
 OWN = (29, 29)
-CROSS = ((15, 4), (12, 3))
+CROSS = ((15, 4), (15, 4))
 XTALK = 0.25
+
+
+def cross_slicer_errors(problem, target, coefficients):
+    cross = problem[2]
+    return fit.slicer_errors(problem, target, coefficients, cross @ target[2:])
 
 
 def signed_word(value, bits):
@@ -48,7 +53,8 @@ def main():
         fixed = fit.fixed_output(x, coefficients, 128 if output == 0 else 256)
         report.append("%s check error mse %.3f, largest %.2f, early-decision error rate %.5f" %
                       (name, np.mean((fixed - desired) ** 2), np.max(np.abs(fixed - desired)),
-                       fit.slicer_errors(clean[output], target, coefficients)))
+                       (fit.slicer_errors if output == 0 else cross_slicer_errors)(clean[output], target,
+                                                                                   coefficients)))
 
     f11, f21 = filters[0][:fit.TAPS], filters[0][fit.TAPS:]
     f12, f22 = filters[1][:fit.TAPS], filters[1][fit.TAPS:]
