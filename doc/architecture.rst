@@ -436,9 +436,11 @@ place of bit ``k``:
 with ``t = 2 bin[k] + 1`` for a normal place and ``t = 32`` for a slip place, which is the snapped form of
 the signal model. The taps are those of the bank that ``y2[j]`` carries. ``A'[n]`` is ``A^[n]`` if
 ``y1[n]`` reaches als_frm in the intake cycle of ``y2[j]`` or earlier, -1 for ``n < 0``, and 0 otherwise.
-Only ``A'[k+5]`` of a normal place can be 0. This happens where the loop emits the sample one bit early
-because of a track-2 slip among bits ``k + 1`` to ``k + 4``, which puts bit ``k`` near bin 15 and the
-missing term near 1/32 of ``d0``, and for the tail sample.
+Only ``A'[k+5]`` of a normal place can be 0. This happens for the tail sample, and where the loop emits
+the sample one bit early because of a track-2 slip among bits ``k + 1`` to ``k + 4``. In tracking that puts
+bit ``k`` at bin 14 or 15, with the missing term at most 3/32 of ``d0``. In acquisition the loop word can
+be larger and the missing term up to 27/32 of ``d0``, which only the preamble count sees, because
+acquisition takes its error from its own sign decisions.
 
 Track 1 keeps the slicer without a cross term. Its cross-track part would need the track-2 decision of the
 sample after the partner, which the loop emits in the same cycle as ``y1[n]`` or one cycle later, while the

@@ -7,7 +7,7 @@ N7, and the top-level testbench found N8. The noise predictor, the second pass, 
 the equalizer delay, the clamped loop word and the shorter detector schedule were reviewed in the same way
 before they were merged, which gave V1 to V7. The capture SRAM, the known-data timing rule, the read-gate
 gap and the overrun point were reviewed in the same way, which gave C1 to C10, and the bank ownership proof
-found F1. The cross-track part of the track-2 early decisions gave X1. Each row gives the failing case, its severity, the fix now
+found F1. The cross-track part of the track-2 early decisions gave X1, and its review D8 to D10. Each row gives the failing case, its severity, the fix now
 in the architecture manual, and the test or run that covers it. A test named here as planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
 
@@ -325,3 +325,26 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        Framing and steps, Timing loop). Track 1 keeps its slicer.
      - ``slip_pairing_pos`` and ``slip_pairing_neg`` top-level tests with the strong-crosstalk bank
        (half the own main tap into y1 and y2)
+   * - D8
+     - The text put the place whose track-1 decision is missing near bin 15, which holds in tracking only.
+       In acquisition a loop word of 0.12 bit per bit and a slip four bits later leave bin 10 and 11/32 of
+       d0 in the sample that the track-2 slicer sees.
+     - minor
+     - The text gives bin 14 or 15 in tracking and up to 27/32 of d0 in acquisition. No design change,
+       because acquisition uses its own sign decisions and the residual stays below f0 for d0 <= f0.
+     - none, text only
+   * - D9
+     - Track-2 slicer with the cross term: three samples in a cycle, a track-2 slip in either lane, a
+       track-1 slip before the sample and the tail sample of a read. Worked through, only the newest
+       track-1 decision of a normal place can be missing, as the text states.
+     - none (held)
+     - none needed
+     - ``slip_pairing_pos`` and ``slip_pairing_neg`` top-level tests with the strong-crosstalk bank
+       (framing flags of every pass-1 step against the model)
+   * - D10
+     - Tracking error with z = y2 - x2 and the 16-cycle loop delay, and one wrong track-1 decision entering
+       three places. Worked through, the decisions and z are ready together and a wrong track-1 decision
+       shifts at most three track-2 slicer inputs by twice the cross tap.
+     - none (held)
+     - none needed
+     - ``lock_pos`` and ``lock_neg`` top-level tests (steady RMS phase error), ``make lock``
