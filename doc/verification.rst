@@ -160,6 +160,9 @@ either lane hits it.
    * - ``slip2_warm_up``, ``slip1_warm_up``
      - a slip step lies in the first 32 steps of a window other than the first of its read, which the
        previous window's engine runs in its backward warm-up
+   * - ``cross_place_late``, ``cross_place_slip``, ``cross_place_early``
+     - a track-2 sample takes the place of bit ``n - 6`` behind a track-1 slip, a slip place, or a normal
+       place whose newest track-1 decision comes one cycle later (its cross-track term is dropped)
    * - ``three_steps_formed``
      - the step former forms three steps in one cycle
    * - ``step_fifo_high_water``

@@ -85,8 +85,32 @@ module als_frm_cover (
     input logic       frm_trunc2_o,
     input logic       frm_under1_o,
     input logic       frm_under2_o,
-    input logic       frm_lockloss_o
+    input logic       frm_lockloss_o,
+    input logic [2:0] cross_vld,
+    input logic [8:0] cross_place
 );
+
+  // places of the track-2 samples that take one, from the late place to a normal place whose newest
+  // track-1 decision comes a cycle later
+  logic [2:0] place_late;
+  logic [2:0] place_slip;
+  logic [2:0] place_early;
+  always_comb begin
+    for (int slot = 0; slot < 3; slot++) begin
+      place_late[slot] = cross_vld[slot] && cross_place[3*slot+:3] == 3'b000;
+      place_slip[slot] = cross_vld[slot] && cross_place[3*slot+2];
+      place_early[slot] = cross_vld[slot] && cross_place[3*slot+:3] == 3'b011;
+    end
+  end
+
+  cross_place_late :
+  cover property (@(posedge clk) disable iff (!rst_n) place_late != 3'b000);
+
+  cross_place_slip :
+  cover property (@(posedge clk) disable iff (!rst_n) place_slip != 3'b000);
+
+  cross_place_early :
+  cover property (@(posedge clk) disable iff (!rst_n) place_early != 3'b000);
 
   // surplus steps allowed by the read-length limit
   localparam logic [9:0] HighWater = 10'd320;
@@ -319,7 +343,9 @@ bind als_frm als_frm_cover u_als_frm_cover (
     .frm_trunc2_o  (frm_trunc2_o),
     .frm_under1_o  (frm_under1_o),
     .frm_under2_o  (frm_under2_o),
-    .frm_lockloss_o(frm_lockloss_o)
+    .frm_lockloss_o(frm_lockloss_o),
+    .cross_vld     (u_cross.vld_i & {3{u_cross.rd_i}}),
+    .cross_place   (u_cross.place)
 );
 
 bind als_out als_out_cover u_als_out_cover (

@@ -46,7 +46,8 @@ module als_frm_sva (
     input logic [  9:0] al1_rd_ptr,
     input logic [  3:0] al1_queue_wr,
     input logic [  3:0] al1_queue_rd,
-    input logic [  1:0] al1_fly_num
+    input logic [  1:0] al1_fly_num,
+    input logic [  1:0] cross_lead
 );
 
   localparam int SR_W = 47;
@@ -72,6 +73,10 @@ module als_frm_sva (
         int'(4'(al1_queue_wr - al1_queue_rd));
     al1_push = int'(frm_step_vld_o[0]) + int'(frm_step_vld_o[1]);
   end
+
+  // track-2 samples stay within one place of the steps of bits n-5 on, because slips are 64 bits apart
+  a_cross_lead_range :
+  assert property (cross_lead != 2'b10);
 
   // step forming and the step fifo
   a_kind_legal :
@@ -550,7 +555,8 @@ bind als_frm als_frm_sva u_als_frm_sva (
     .al1_rd_ptr    (u_align1.rd_ptr_q),
     .al1_queue_wr  (u_align1.queue_wr_q),
     .al1_queue_rd  (u_align1.queue_rd_q),
-    .al1_fly_num   (u_align1.fly_num_q)
+    .al1_fly_num   (u_align1.fly_num_q),
+    .cross_lead    (u_cross.lead_q)
 );
 
 module als_frm_align_sva (

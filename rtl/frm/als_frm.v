@@ -160,8 +160,10 @@ module als_frm (
     end
   end
 
+  wire [1:0] dec1;
   wire [1:0] dec1_s1;
   wire [2:0] dec2_s1;
+  wire [ALS_T2_LANES*ALS_X2_W-1:0] x2_s1;
 
   als_frm_dfe #(
       .LANES(2)
@@ -173,20 +175,28 @@ module als_frm (
       .vld_i   (2'b11),
       .y_i     (eq_y1_i),
       .tap_i   (g1_in),
+      .dec_o   (dec1),
       .dec_s1_o(dec1_s1)
   );
 
-  als_frm_dfe #(
-      .LANES(3)
-  ) u_dfe2 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .rd_i    (eq_rd_i),
-      .sor_i   (eq_sor_i),
-      .vld_i   (y2_vld),
-      .y_i     (eq_y2_i),
-      .tap_i   (f1_in),
-      .dec_s1_o(dec2_s1)
+  // track-2 decisions with the cross-track part removed
+  als_frm_cross u_cross (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_i        (eq_rd_i),
+      .sor_i       (eq_sor_i),
+      .bank_i      (eq_bank_i),
+      .vld_i       (y2_vld),
+      .y_i         (eq_y2_i),
+      .dec1_i      (dec1),
+      .step_kind_i (step_kind),
+      .kind_ahead_i({kind_p1, kind_p2[3:2]}),
+      .bin_ahead_i ({bin_p1, bin_p2}),
+      .f1_i        (f1_in),
+      .cross0_i    (csr_tgt0_i[ALS_TGT_D0_LSB+:ALS_TGT_PAIR_W]),
+      .cross1_i    (csr_tgt1_i[ALS_TGT_D0_LSB+:ALS_TGT_PAIR_W]),
+      .dec_s1_o    (dec2_s1),
+      .x2_s1_o     (x2_s1)
   );
 
   reg rd_s1_q;
@@ -252,6 +262,7 @@ module als_frm (
       .vld_s1_i     (vld2_s1_q),
       .dec_s1_i     (dec2_s1),
       .y2_s1_i      (y2_s1_q),
+      .x2_s1_i      (x2_s1),
       .frm_ted_vld_o(frm_ted_vld_o),
       .frm_ted_o    (frm_ted_o)
   );

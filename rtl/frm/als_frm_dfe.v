@@ -8,6 +8,7 @@ module als_frm_dfe #(
     input  wire [  LANES-1:0] vld_i,
     input  wire [LANES*8-1:0] y_i,
     input  wire [        7:0] tap_i,
+    output wire [  LANES-1:0] dec_o,
     output reg  [  LANES-1:0] dec_s1_o
 );
 
@@ -37,6 +38,8 @@ module als_frm_dfe #(
       end
     end
   end
+
+  assign dec_o = dec;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

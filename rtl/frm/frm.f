@@ -1,5 +1,6 @@
 rtl/frm/als_frm_fifo.v
 rtl/frm/als_frm_dfe.v
+rtl/frm/als_frm_cross.v
 rtl/frm/als_frm_ted.v
 rtl/frm/als_frm_sync.v
 rtl/frm/als_frm_kd.v

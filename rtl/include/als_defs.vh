@@ -9,6 +9,7 @@ localparam integer ALS_RI_W = 8;
 localparam integer ALS_Y_W = 8;
 localparam integer ALS_Y1_W = ALS_LANES * ALS_Y_W;
 localparam integer ALS_Y2_W = ALS_T2_LANES * ALS_Y_W;
+localparam integer ALS_X2_W = ALS_Y_W + 2;
 localparam [ALS_Y_W-1:0] ALS_Y_MAX = {1'b0, {(ALS_Y_W - 1) {1'b1}}};
 localparam [ALS_Y_W-1:0] ALS_Y_MIN = {1'b1, {(ALS_Y_W - 1) {1'b0}}};
 
