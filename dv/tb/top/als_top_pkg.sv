@@ -312,6 +312,9 @@ package als_top_pkg;
     longint data_slips[3] = '{0, 0, 0};
     longint mid_window[3] = '{0, 0, 0};
     longint on_last[3] = '{0, 0, 0};
+    // data bit of each track's latest step, and the fewest bits from a data slip to its sector's end
+    longint data_bit[3] = '{0, 0, 0};
+    longint before_last[3] = '{-1, -1, -1};
     int window_from = 24;
     int window_to = 40;
 
@@ -320,6 +323,11 @@ package als_top_pkg;
       int flags = 0;
       if (((rec_lo >> 7) & 1) != 0) step_index = 0;
       else step_index++;
+      for (int track = 1; track <= 2; track++) begin
+        int track_flags = track == 2 ? rec_lo >> 12 : rec_lo >> 9;
+        if ((track_flags & 1) != 0 && kind != track)
+          data_bit[track] = (track_flags & 2) != 0 ? 0 : data_bit[track] + 1;
+      end
       // the closing slip of a read carries the end-of-read flag and adds no delivered bit
       if ((kind != 1 && kind != 2) || ((rec_lo >> 8) & 1) != 0) return;
       slips[kind]++;
@@ -328,6 +336,8 @@ package als_top_pkg;
       data_slips[kind]++;
       if (int'(step_index % 64) >= window_from && int'(step_index % 64) < window_to) mid_window[kind]++;
       if ((flags & 4) != 0) on_last[kind]++;
+      if (before_last[kind] < 0 || 36863 - data_bit[3 - kind] < before_last[kind])
+        before_last[kind] = 36863 - data_bit[3 - kind];
     endfunction
   endclass
 

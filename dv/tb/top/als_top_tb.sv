@@ -53,12 +53,13 @@ module als_top_tb;
   localparam real SAT_GAIN = 56.0;
   localparam real SAT_DEEP_GAIN = 64.0;
 
-  // Slips against strong cross taps. The phases put a slip on the last bit of the first sector for the
-  // seeds of the test list, found by running the model over phases. The cross terms push the tracking
+  // Slips against strong cross taps. The phases put a slip on the last bit of a sector for the seeds of
+  // the test list. They follow the loop's response, so a loop change needs new ones: +slip_phase= sets
+  // the phase, and the failure gives the distance of the nearest slip. The cross terms push the tracking
   // error past the default lock threshold every few hundred cycles, so the threshold is raised to keep the
   // lock status at the sync marks unambiguous.
-  localparam real SLIP_PHASE_POS = 0.587;
-  localparam real SLIP_PHASE_NEG = 0.4295;
+  localparam real SLIP_PHASE_POS = 0.2899;
+  localparam real SLIP_PHASE_NEG = 0.4189;
   localparam string XTALK_BANK = "dv/tests/cases/bank_xtalk.txt";
   localparam longint SLIPS_MIN = 20;
   localparam int XTALK_LOCK_THR = 160;
@@ -1312,10 +1313,13 @@ module als_top_tb;
       end
       "slip_pairing_pos", "slip_pairing_neg": begin
         bit positive = test_name == "slip_pairing_pos";
+        real slip_phase;
         als_chan_set(chan, "noiseless", 1.0);
         als_chan_set(chan, "xtalk", 0.25);
         als_chan_set(chan, "t2_offset", positive ? 5.0e-4 : -5.0e-4);
-        als_chan_set(chan, "t2_phase", positive ? SLIP_PHASE_POS : SLIP_PHASE_NEG);
+        slip_phase = positive ? SLIP_PHASE_POS : SLIP_PHASE_NEG;
+        void'($value$plusargs("slip_phase=%f", slip_phase));
+        als_chan_set(chan, "t2_phase", slip_phase);
         bank_file = XTALK_BANK;
         plan_full_sectors(2);
         slip_steps = new();
@@ -1323,7 +1327,7 @@ module als_top_tb;
         lock_threshold = XTALK_LOCK_THR;
         note = $sformatf(
             "two full sectors at %s5e-4 with strong cross taps, phase %.4f", positive ? "+" : "-",
-            positive ? SLIP_PHASE_POS : SLIP_PHASE_NEG);
+            slip_phase);
       end
       "reads_limit": begin
         als_chan_set(chan, "noiseless", 1.0);
@@ -1420,7 +1424,10 @@ module als_top_tb;
     if (slip_steps.mid_window[slip_kind] == 0)
       fail($sformatf(
            "no data slip at steps %0d to %0d of a window", slip_steps.window_from, slip_steps.window_to - 1));
-    if (slip_steps.on_last[slip_kind] == 0) fail("no slip on the last bit of a sector");
+    if (slip_steps.on_last[slip_kind] == 0)
+      fail($sformatf(
+           "no slip on the last bit of a sector, the nearest data slip is %0d bits before one",
+           slip_steps.before_last[slip_kind]));
     note = $sformatf(
         "%s, %0d slips of kind %0d, %0d in data, %0d mid-window, %0d on a sector's last bit",
         note,
