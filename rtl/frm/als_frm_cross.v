@@ -27,7 +27,7 @@ module als_frm_cross (
   localparam integer SUM_W = WGT_W + 1;
   localparam integer CMP_W = SUM_W + 2;
   localparam integer PLACE_W = 3;
-  localparam integer LIST_LEN = 7;
+  localparam integer CANDS = SLOTS + 2;
   localparam [1:0] KIND_SLIP2 = 2'd1;
   localparam [1:0] KIND_SLIP1 = 2'd2;
   localparam [ALS_BIN_W+1:0] T_START = 6'd17;
@@ -89,56 +89,66 @@ module als_frm_cross (
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [1:0] lead_next = lead_sum[1:0];
 
-  // places of the next cycle, offsets from its bit n-6, the late place first
-  reg [LIST_LEN*PLACE_W-1:0] list;
-  reg [2:0] list_num;
-  reg [SLOTS*PLACE_W-1:0] place_next;
+  // places of the next cycle from its bit n-5 on, offsets from its bit n-6, with the late place of bit n-6
+  // ahead of them as candidate zero
+  // The places and their weights do not wait for this cycle's sample count. The count only picks each
+  // slot's candidate, which keeps the multipliers off the path from the lane kinds.
+  reg [CANDS*PLACE_W-1:0] cand;
   always @* begin : p_places
     integer offset;
-    integer slot;
-    integer first;
+    integer count;
     reg [1:0] kind;
-    list = {LIST_LEN * PLACE_W{1'b0}};
-    list_num = 3'd0;
-    if (lead_next == -2'sd1) begin
-      list[0+:PLACE_W] = {1'b0, 2'd0};
-      list_num = 3'd1;
-    end
+    cand  = {CANDS * PLACE_W{1'b0}};
+    count = 1;
     for (offset = 1; offset < 4; offset = offset + 1) begin
       kind = kind_ahead_i[2*(offset-1)+:2];
-      if (kind == KIND_SLIP2) begin
-        list[list_num*PLACE_W+:PLACE_W] = {1'b1, offset[1:0]};
-        list_num = list_num + 3'd1;
+      if (kind == KIND_SLIP2 && count < CANDS) begin
+        cand[count*PLACE_W+:PLACE_W] = {1'b1, offset[1:0]};
+        count = count + 1;
       end
-      if (kind != KIND_SLIP1) begin
-        list[list_num*PLACE_W+:PLACE_W] = {1'b0, offset[1:0]};
-        list_num = list_num + 3'd1;
+      if (kind != KIND_SLIP1 && count < CANDS) begin
+        cand[count*PLACE_W+:PLACE_W] = {1'b0, offset[1:0]};
+        count = count + 1;
       end
-    end
-    first = (lead_next == 2'sd1) ? 1 : 0;
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      place_next[slot*PLACE_W+:PLACE_W] = list[(first+slot)*PLACE_W+:PLACE_W];
     end
   end
 
-  // weights of the next cycle's places, both banks
-  reg [SLOTS*SET_W-1:0] set0_next;
-  reg [SLOTS*SET_W-1:0] set1_next;
+  // weights of the candidates, both banks
+  reg [CANDS*SET_W-1:0] cand0;
+  reg [CANDS*SET_W-1:0] cand1;
   reg [SLOTS*SET_W-1:0] start0;
   reg [SLOTS*SET_W-1:0] start1;
   always @* begin : p_weights
+    integer index;
     integer slot;
     reg [1:0] offset;
     reg slip;
     reg [ALS_BIN_W+1:0] t;
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      offset = place_next[slot*PLACE_W+:2];
-      slip = place_next[slot*PLACE_W+2];
+    for (index = 0; index < CANDS; index = index + 1) begin
+      offset = cand[index*PLACE_W+:2];
+      slip = cand[index*PLACE_W+2];
       t = slip ? T_SLIP : {1'b0, bin_ahead_i[ALS_BIN_W*offset+:ALS_BIN_W], 1'b1};
-      set0_next[slot*SET_W+:SET_W] = weights(t, d0_bank0, d1_bank0, offset == 2'd3);
-      set1_next[slot*SET_W+:SET_W] = weights(t, d0_bank1, d1_bank1, offset == 2'd3);
+      cand0[index*SET_W+:SET_W] = weights(t, d0_bank0, d1_bank0, offset == 2'd3);
+      cand1[index*SET_W+:SET_W] = weights(t, d0_bank1, d1_bank1, offset == 2'd3);
+    end
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       start0[slot*SET_W+:SET_W] = weights(T_START, d0_bank0, d1_bank0, slot == SLOTS - 1);
       start1[slot*SET_W+:SET_W] = weights(T_START, d0_bank1, d1_bank1, slot == SLOTS - 1);
+    end
+  end
+
+  // slot s takes candidate s, s + 1 or s + 2 for a lead of -1, 0 or 1
+  reg [SLOTS*PLACE_W-1:0] place_next;
+  reg [  SLOTS*SET_W-1:0] set0_next;
+  reg [  SLOTS*SET_W-1:0] set1_next;
+  always @* begin : p_pick
+    integer slot;
+    integer index;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      index = (lead_next == -2'sd1) ? slot : (lead_next == 2'sd1) ? slot + 2 : slot + 1;
+      place_next[slot*PLACE_W+:PLACE_W] = cand[index*PLACE_W+:PLACE_W];
+      set0_next[slot*SET_W+:SET_W] = cand0[index*SET_W+:SET_W];
+      set1_next[slot*SET_W+:SET_W] = cand1[index*SET_W+:SET_W];
     end
   end
 
@@ -195,38 +205,52 @@ module als_frm_cross (
     end
   end
 
-  // decision chain over the cycle's samples
-  reg [SLOTS-1:0] dec;
-  reg chain;
-  reg [SLOTS*ALS_X2_W-1:0] x2;
-  always @* begin : p_chain
-    integer slot;
+  // decision chains over the cycle's samples, one for each pair of this cycle's track-1 decisions
+  // The track-1 decisions only pick a finished chain at the end, because they come late in the cycle.
+  reg [4*SLOTS-1:0] chain_dec;
+  reg [4*SLOTS*ALS_X2_W-1:0] chain_x2;
+  always @* begin : p_chains
     integer pair;
-    reg pick_up;
-    reg pick_down;
+    integer slot;
+    reg chain;
     reg signed [SUM_W-1:0] sum;
     // the rounded cross part stays within plus or minus 256
     /* verilator lint_off UNUSEDSIGNAL */
     reg signed [SUM_W-1:0] rounded;
     /* verilator lint_on UNUSEDSIGNAL */
-    chain = sor_i ? 1'b0 : prev_q;
-    dec   = {SLOTS{1'b0}};
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      pick_up = 1'b0;
-      pick_down = 1'b0;
-      sum = {SUM_W{1'b0}};
-      for (pair = 0; pair < 4; pair = pair + 1) begin
-        if (pair[1:0] == dec1_i) begin
-          pick_up = up[4*slot+pair];
-          pick_down = down[4*slot+pair];
-          sum = part[(4*slot+pair)*SUM_W+:SUM_W];
+    chain_dec = {4 * SLOTS{1'b0}};
+    for (pair = 0; pair < 4; pair = pair + 1) begin
+      chain = sor_i ? 1'b0 : prev_q;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        sum = part[(4*slot+pair)*SUM_W+:SUM_W];
+        rounded = (sum + HALF) >>> 5;
+        chain_x2[(SLOTS*pair+slot)*ALS_X2_W+:ALS_X2_W] = rounded[ALS_X2_W-1:0];
+        if (vld_i[slot]) begin
+          chain_dec[SLOTS*pair+slot] = chain ? up[4*slot+pair] : down[4*slot+pair];
+          chain = chain_dec[SLOTS*pair+slot];
         end
       end
-      rounded = (sum + HALF) >>> 5;
-      x2[slot*ALS_X2_W+:ALS_X2_W] = rounded[ALS_X2_W-1:0];
+    end
+  end
+
+  reg [SLOTS-1:0] dec;
+  reg [SLOTS*ALS_X2_W-1:0] x2;
+  reg last;
+  always @* begin : p_pick_chain
+    integer pair;
+    integer slot;
+    dec  = {SLOTS{1'b0}};
+    x2   = {SLOTS * ALS_X2_W{1'b0}};
+    last = sor_i ? 1'b0 : prev_q;
+    for (pair = 0; pair < 4; pair = pair + 1) begin
+      if (pair[1:0] == dec1_i) begin
+        dec = chain_dec[SLOTS*pair+:SLOTS];
+        x2  = chain_x2[SLOTS*pair*ALS_X2_W+:SLOTS*ALS_X2_W];
+      end
+    end
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (vld_i[slot]) begin
-        dec[slot] = chain ? pick_up : pick_down;
-        chain = dec[slot];
+        last = dec[slot];
       end
     end
   end
@@ -247,7 +271,7 @@ module als_frm_cross (
       if (rd_i) begin
         lead_q <= lead_next;
         hist_q <= {dec1_i, hist[2]};
-        prev_q <= chain;
+        prev_q <= last;
       end
       place_q  <= place_next;
       set0_q   <= set0_next;
