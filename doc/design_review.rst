@@ -7,8 +7,9 @@ N7, and the top-level testbench found N8. The noise predictor, the second pass, 
 the equalizer delay, the clamped loop word and the shorter detector schedule were reviewed in the same way
 before they were merged, which gave V1 to V7. The capture SRAM, the known-data timing rule, the read-gate
 gap and the overrun point were reviewed in the same way, which gave C1 to C10, and the bank ownership proof
-found F1. The cross-track part of the track-2 early decisions gave X1, its review D8 to D10, and its lock runs X2. Each row gives the failing case, its severity, the fix now
-in the architecture manual, and the test or run that covers it. A test named here as planned has not been
+found F1. The cross-track part of the track-2 early decisions gave X1, its review D8 to D10, and its lock
+runs X2. Each row gives the failing case, its severity, the fix now in the architecture manual, and the
+test or run that covers it. A test named here as planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
 
 .. list-table::
@@ -350,9 +351,10 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - ``lock_pos`` and ``lock_neg`` top-level tests (steady RMS phase error), ``make lock``
    * - X2
      - Default bank and noise, start phase near the wrap (0.9 to 1.0 of a bit). With the cross-track part
-       removed from the tracking error, the loop settles about 0.1 bit off the true phase in the 2T preamble and
-       returns only in the data field, so ``lock_neg`` seed 76 of ``make lock`` locks at bit 496. Removing
-       it from the slicer alone keeps the old lock times but leaves the strong-crosstalk loop unlocked.
+       removed from the tracking error, the loop settles about 0.1 bit off the true phase in the 2T
+       preamble and returns only in the data field, so ``lock_neg`` seed 76 of ``make lock`` locks at bit
+       496. Removing it from the slicer alone keeps the old lock times but leaves the strong-crosstalk loop
+       unlocked.
      - serious
      - open
      - ``make lock``
