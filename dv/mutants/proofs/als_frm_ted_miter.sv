@@ -8,6 +8,7 @@ module als_frm_ted_miter (
     input wire [ 2:0] vld,
     input wire [ 2:0] dec,
     input wire [23:0] y2,
+    input wire [29:0] x2,
     input wire [15:0] own0,
     input wire [15:0] own1
 );
@@ -31,6 +32,7 @@ module als_frm_ted_miter (
       .vld_s1_i     (vld),
       .dec_s1_i     (dec),
       .y2_s1_i      (y2),
+      .x2_s1_i      (x2),
       .own0_i       (own0),
       .own1_i       (own1),
       .frm_ted_vld_o(valid_gold),
@@ -46,6 +48,7 @@ module als_frm_ted_miter (
       .vld_s1_i     (vld),
       .dec_s1_i     (dec),
       .y2_s1_i      (y2),
+      .x2_s1_i      (x2),
       .own0_i       (own0),
       .own1_i       (own1),
       .frm_ted_vld_o(valid_gate),
@@ -56,7 +59,7 @@ module als_frm_ted_miter (
   // only meets a zero weight. Stating this with the outputs makes the property inductive.
   always @*
     if (!init)
-      assert (valid_gold == valid_gate && ted_gold == ted_gate && u_gold.y_last_q == u_gate.y_last_q &&
+      assert (valid_gold == valid_gate && ted_gold == ted_gate && u_gold.z_last_q == u_gate.z_last_q &&
               u_gold.dec_last_q == u_gate.dec_last_q && u_gold.shaped_last_q == u_gate.shaped_last_q &&
               u_gold.z_new_s2_q == u_gate.z_new_s2_q && u_gold.d_old_s2_q == u_gate.d_old_s2_q &&
               u_gold.d_new_s2_q == u_gate.d_new_s2_q && u_gold.rd_s2_q == u_gate.rd_s2_q &&
