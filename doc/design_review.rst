@@ -7,8 +7,11 @@ N7, and the top-level testbench found N8. The noise predictor, the second pass, 
 the equalizer delay, the clamped loop word and the shorter detector schedule were reviewed in the same way
 before they were merged, which gave V1 to V7. The capture SRAM, the known-data timing rule, the read-gate
 gap and the overrun point were reviewed in the same way, which gave C1 to C10, and the bank ownership proof
-found F1. A later code review gave C11, and the review of its fix gave D1 and D2. Each row gives the failing case, its severity, the fix now
-in the architecture manual, and the test or run that covers it. A test named here as planned has not been
+found F1. A later code review gave C11, and the review of its fix gave D1 and D2. Reacquisition on every
+preamble and the lock count gave K1 and K2 and their review D5 to D7. The cross-track part of the track-2
+early decisions gave X1, its review D8 to D10, and its lock runs X2. Each row gives the failing case, its
+severity, the fix now in the architecture manual, and the test or run that covers it. A test named here as
+planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
 
 .. list-table::
@@ -390,3 +393,45 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        end.
      - ``lock_rule`` and ``reacq_restart`` cases of ``make test-itr`` (lock status per cycle against the
        model, with interval starts among random errors); ``a_lock_hold`` assertion
+   * - X1
+     - Cross taps into y2 of half the own main tap (15 and 4 against own taps of 29) at -5x10^-4 and zero
+       noise. The track-2 slicer and the tracking error used only the own taps, so the track-1 pattern in
+       ``y2`` acted as pattern noise on the loop, which lost lock and slipped 162 times in two sectors.
+     - serious
+     - The track-2 slicer and the tracking error remove the cross-track part estimated from the track-1
+       early decisions, with the cross taps weighted by the phase bin as in the branch metrics (sections
+       Framing and steps, Timing loop). Track 1 keeps its slicer.
+     - ``slip_pairing_pos`` and ``slip_pairing_neg`` top-level tests with the strong-crosstalk bank
+       (half the own main tap into y1 and y2)
+   * - D8
+     - The text put the place whose track-1 decision is missing near bin 15, which holds in tracking only.
+       In acquisition a loop word of 0.12 bit per bit and a slip four bits later leave bin 10 and 11/32 of
+       d0 in the sample that the track-2 slicer sees.
+     - minor
+     - The text gives bin 14 or 15 in tracking and up to 27/32 of d0 in acquisition. No design change,
+       because acquisition uses its own sign decisions and the residual stays below f0 for d0 <= f0.
+     - none, text only
+   * - D9
+     - Track-2 slicer with the cross term: three samples in a cycle, a track-2 slip in either lane, a
+       track-1 slip before the sample and the tail sample of a read. Worked through, only the newest
+       track-1 decision of a normal place can be missing, as the text states.
+     - none (held)
+     - none needed
+     - ``slip_pairing_pos`` and ``slip_pairing_neg`` top-level tests with the strong-crosstalk bank
+       (framing flags of every pass-1 step against the model)
+   * - D10
+     - Tracking error with z = y2 - x2 and the 16-cycle loop delay, and one wrong track-1 decision entering
+       three places. Worked through, the decisions and z are ready together and a wrong track-1 decision
+       shifts at most three track-2 slicer inputs by twice the cross tap.
+     - none (held)
+     - none needed
+     - ``lock_pos`` and ``lock_neg`` top-level tests (steady RMS phase error), ``make lock``
+   * - X2
+     - Default bank and noise, start phase near the wrap (0.9 to 1.0 of a bit). With the cross-track part
+       removed from the tracking error, the loop settles about 0.1 bit off the true phase in the 2T
+       preamble and returns only in the data field, so ``lock_neg`` seed 76 of ``make lock`` locks at bit
+       496. Removing it from the slicer alone keeps the old lock times but leaves the strong-crosstalk loop
+       unlocked.
+     - serious
+     - open
+     - ``make lock``
