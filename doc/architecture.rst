@@ -583,11 +583,11 @@ Each LLR is scaled and saturated to six bits, and never zero:
 Steps are split into per-track bit streams: a normal step carries one bit of each track, a slip step one
 bit of its advancing track, and padding none. Only data bits are kept. Bits are packed two per beat from
 data bit 0 of each sector, and a sector's last bit (or its last received bit) ends its beat with tlast.
-Each beat is due at the stamp of its last bit plus ``LATENCY``. A beat leaves at the later of its due
+Each beat is due at the stamp of its earlier bit plus ``LATENCY``. A beat leaves at the later of its due
 time and one cycle after the previous beat of its track, while the sink is ready. For track 1 this is its
-due time, except for the second of two beats of a truncated sector that fall due together. The output
-path takes 7 cycles from pass 2 to the port. A beat whose later bit leaves pass 2 fewer than 7 cycles
-before its due time is late: it leaves 7 cycles after that bit, or one cycle after the previous beat if
+due time, because the earlier bits of two beats in a row of a sector are two track-1 bits apart and so
+fall due one cycle apart. The output path takes 7 cycles from pass 2 to the port. A beat whose later bit
+leaves pass 2 fewer than 7 cycles before its due time is late: it leaves 7 cycles after that bit, or one cycle after the previous beat if
 that is later, and sets the sticky late bit. A beat that has fallen due stays due however long the sink
 stalls.
 
@@ -699,15 +699,31 @@ parity with the deeper predictor.
    * - pipeline
      - 422
    * - programmed latency (default)
-     - 590, within the limit of 600
+     - 590
+   * - output backlog of track 2 at +5x10^-4, at most
+     - 10
+   * - largest latency of an LLR
+     - 600, within the limit of 600
 
-The rest of the latency is held in als_out. At +5x10^-4 the step stream runs at 2.001 steps per cycle
-against the two a pass takes, so the step FIFO fills by about one step per 1,000 cycles. The 320 surplus
-steps of the read-length limit take 160 cycles. The pipeline leaves 168 cycles at the default latency, so
-the limit is met with 8 cycles to spare. Between reads the backlog, the closing and tail steps and up to
-95 padding steps of the last window must drain before the next read's first step is issued. At the limit
-that is 417 steps, or 209 cycles at two steps per cycle, which sets the minimum read-gate gap of the
-interface manual.
+The rest of the latency is held in als_out. A beat is due at the stamp of its earlier bit, and its later
+bit can carry a stamp one cycle later, so the later bit's step must reach the port within ``LATENCY - 1``
+cycles of its own stamp. At the default latency the pipeline leaves 167 of those 589 cycles. At
++5x10^-4 the step stream runs at 2.001 steps per cycle against the two a pass takes, so the step FIFO fills
+by about one step per 1,000 cycles, and every two surplus steps delay the steps behind them by one cycle.
+The 320 surplus steps of the read-length limit take 160 cycles, so the limit is met with 7 cycles to
+spare. A beat turns late once the backlog delays its later bit's step by 168 cycles, which takes 335 or
+336 surplus steps, depending on the lane in which the steps issue.
+
+Track 2 delivers its bits at up to 2.001 per cycle against the one beat of two bits that its port takes
+per cycle. Within a sector its beats fall behind their due times by half a cycle for every surplus step
+of the sector, so by at most 10 cycles for the 19 surplus steps of a sector at +5x10^-4, and they catch up
+in the next preamble. The largest latency of an LLR is therefore ``LATENCY + 10``, which is 600 cycles at
+the default latency, and ``make latency-hist`` measures it on every LLR of full sectors at +5x10^-4 and
+-5x10^-4.
+
+Between reads the backlog, the closing and tail steps and up to 95 padding steps of the last window must
+drain before the next read's first step is issued. At the limit that is 417 steps, or 209 cycles at two
+steps per cycle, which sets the minimum read-gate gap of the interface manual.
 
 Errors, limits and reset
 ------------------------
@@ -726,7 +742,8 @@ Errors, limits and reset
    * - read gate falls inside a sector
      - received bits are delivered, tlast on the last received bit, sticky truncation bit
    * - read beyond the read-length limit
-     - beats leave late with the sticky late bit; at a step FIFO overrun, open sectors end as
+     - beats whose steps the backlog delays past the late rule of als_out leave late with the sticky late
+       bit; at a step FIFO overrun, open sectors end as
        truncated with the sticky truncation bit of their track, and later steps are dropped until the read
        gate falls, with the sticky overrun bit
    * - sink holds tready low past the output buffer

@@ -154,14 +154,21 @@ Fixed latency
 -------------
 
 Intake cycles are counted from 0, which is the cycle sampled at the third rising edge of ``clk`` after
-``rst_n`` rises. The stamp of a track-1 bit is the intake cycle of the ADC sample that completes its
-equalized sample. The equalizer's main taps are taps 5 and 6, so a bit is written five samples before
-that sample, and a truncated sector ends with the bit written five samples before the read gate falls.
-Track-1 data bit ``i`` is stamped with intake cycle ``c(i)``. Each beat is due ``LATENCY`` cycles after the intake cycle of its later bit. A track-1 beat
-appears on the port exactly at its due time when the sink is ready. A track-2 bit's intake cycle is that of
-its partner track-1 bit, or of the next track-1 bit for a slip bit, and a track-2 beat appears at the later
-of its due time and one cycle after the previous track-2 beat was accepted. Within the read-length limit of the
-architecture manual, a track-2 beat is at most 10 cycles late at +5x10^-4.
+``rst_n`` rises. The sample of an LLR is the ADC sample that completes the equalized sample of its
+track-1 bit, and the intake cycle of that sample is the LLR's stamp. The equalizer's main taps are taps 5
+and 6, so a track-1 bit is written five samples before its sample, and a truncated sector ends with the bit
+written five samples before the read gate falls. A track-2 LLR takes the sample of its partner, the
+track-1 bit of the same step, or of the next track-1 bit for a slip bit. The latency of an LLR is the
+first cycle in which its beat is on the port with tvalid high, less its stamp.
+
+Each beat is due ``LATENCY`` cycles after the stamp of its earlier LLR. A track-1 beat appears on the port
+exactly at its due time when the sink is ready. Its earlier LLR therefore has a latency of exactly
+``LATENCY``, and its later LLR, whose stamp can be one cycle later, a latency of ``LATENCY`` or
+``LATENCY - 1``. A track-2 beat appears at the later of its due time and one cycle after the previous
+track-2 beat was accepted, because track 2 can deliver more than two bits per cycle. Within the
+read-length limit of the architecture manual and at offsets up to +5x10^-4, a track-2 beat appears at most
+10 cycles after its due time. With the sink ready, no LLR of either track has a latency above
+``LATENCY + 10``, which is 600 cycles at the default of 590.
 
 Register map
 ------------
@@ -206,7 +213,7 @@ write one to set.
      - LATENCY
      - RW
      - 590
-     - [9:0] fixed latency in cycles, at most 600, because the output buffers hold the beats of that latency only
+     - [9:0] fixed latency in cycles, at most 590, so that no LLR has a latency above 600 cycles
    * - 0x0014
      - FRAME
      - RW
