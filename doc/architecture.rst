@@ -711,8 +711,10 @@ cycles of its own stamp. At the default latency the pipeline leaves 167 of those
 +5x10^-4 the step stream runs at 2.001 steps per cycle against the two a pass takes, so the step FIFO fills
 by about one step per 1,000 cycles, and every two surplus steps delay the steps behind them by one cycle.
 The 320 surplus steps of the read-length limit take 160 cycles, so the limit is met with 7 cycles to
-spare. A beat turns late once the backlog delays its later bit's step by 168 cycles, which takes 335 or
-336 surplus steps, depending on the lane in which the steps issue.
+spare. A beat whose two bits are a cycle apart turns late once the backlog delays its later bit's step by
+168 cycles, which takes 335 or 336 surplus steps, depending on the lane in which the steps issue. A beat
+whose bits share a stamp turns late at 169 cycles. Track 2 always has beats of the first kind, so the
+first late beat of a read comes at 168.
 
 Track 2 delivers its bits at up to 2.001 per cycle against the one beat of two bits that its port takes
 per cycle. Within a sector its beats fall behind their due times by half a cycle for every surplus step

@@ -158,8 +158,10 @@ Intake cycles are counted from 0, which is the cycle sampled at the third rising
 track-1 bit, and the intake cycle of that sample is the LLR's stamp. The equalizer's main taps are taps 5
 and 6, so a track-1 bit is written five samples before its sample, and a truncated sector ends with the bit
 written five samples before the read gate falls. A track-2 LLR takes the sample of its partner, the
-track-1 bit of the same step, or of the next track-1 bit for a slip bit. The latency of an LLR is the
-first cycle in which its beat is on the port with tvalid high, less its stamp.
+track-1 bit of the same step, or of the next track-1 bit for a slip bit. A slip bit in the tail step of a
+read has no next track-1 bit in the read and takes the stamp of the step before it, the read's last intake
+cycle. The latency of an LLR is the first cycle in which its beat is on the port with tvalid high, less its
+stamp.
 
 Each beat is due ``LATENCY`` cycles after the stamp of its earlier LLR. A track-1 beat appears on the port
 exactly at its due time when the sink is ready. Its earlier LLR therefore has a latency of exactly
