@@ -304,6 +304,14 @@ int als_mdl_beat_pop(void *h, int track, int *tdata, int *tkeep, int *tlast, int
 
 int als_mdl_beat_pop_at(void *h, int track, int *tdata, int *tkeep, int *tlast, int *due, int *depart)
 {
+    int stamp0;
+    int stamp1;
+    return als_mdl_beat_pop_stamped(h, track, tdata, tkeep, tlast, due, depart, &stamp0, &stamp1);
+}
+
+int als_mdl_beat_pop_stamped(void *h, int track, int *tdata, int *tkeep, int *tlast, int *due, int *depart,
+                             int *stamp0, int *stamp1)
+{
     als_model_t *m = (als_model_t *)h;
     als_beat_t b;
 
@@ -314,6 +322,8 @@ int als_mdl_beat_pop_at(void *h, int track, int *tdata, int *tkeep, int *tlast, 
     *tlast = b.tlast;
     *due = (int)b.due;
     *depart = (int)b.depart;
+    *stamp0 = (int)b.stamp[0];
+    *stamp1 = (int)b.stamp[1];
     return 1;
 }
 

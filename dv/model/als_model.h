@@ -34,6 +34,9 @@ int als_mdl_tau_pop(void *m, int *tau);
 /* te word with its intake cycle, beat with the cycle it leaves when the sink is always ready */
 int als_mdl_te_pop_at(void *m, int *te, int *cycle);
 int als_mdl_beat_pop_at(void *m, int track, int *tdata, int *tkeep, int *tlast, int *due, int *depart);
+/* the same with the stamps of the beat's earlier and later llr (equal for a one-llr beat) */
+int als_mdl_beat_pop_stamped(void *m, int track, int *tdata, int *tkeep, int *tlast, int *due, int *depart,
+                             int *stamp0, int *stamp1);
 /* read bits the model predicts exactly; apb_read sets slverr to -1 where the outcome is not predicted */
 unsigned als_mdl_apb_mask(void *m, int addr);
 int als_mdl_apb_write_err(void *m, int addr);

@@ -28,6 +28,9 @@ import "DPI-C" function int als_mdl_te_pop_at(input chandle m, output int te, ou
 import "DPI-C" function int als_mdl_beat_pop_at(input chandle m, input int track, output int tdata,
                                                 output int tkeep, output int tlast, output int due,
                                                 output int depart);
+import "DPI-C" function int als_mdl_beat_pop_stamped(input chandle m, input int track, output int tdata,
+                                                     output int tkeep, output int tlast, output int due,
+                                                     output int depart, output int stamp0, output int stamp1);
 import "DPI-C" function int unsigned als_mdl_apb_mask(input chandle m, input int addr);
 import "DPI-C" function int als_mdl_apb_write_err(input chandle m, input int addr);
 import "DPI-C" function int als_mdl_apb_write_strb(input chandle m, input int addr, input int unsigned data,

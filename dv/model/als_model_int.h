@@ -381,6 +381,7 @@ typedef struct {
     int tlast;
     int64_t due;
     int64_t depart;
+    int64_t stamp[2];
 } als_beat_t;
 
 typedef struct {

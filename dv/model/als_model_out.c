@@ -35,8 +35,8 @@ static int scale(int llr, int factor)
 }
 
 /* A beat whose later bit leaves pass 2 fewer than ALS_OUT_LAT cycles before its due time is late. */
-static void emit(als_model_t *m, int t, int first_llr, int second_llr, int keep, int last, int64_t cycle,
-                 int64_t leave)
+static void emit(als_model_t *m, int t, int first_llr, int second_llr, int keep, int last, int64_t stamp0,
+                 int64_t stamp1, int64_t leave)
 {
     als_packer_t *pk = &m->pack[t];
     als_beat_t b;
@@ -44,7 +44,9 @@ static void emit(als_model_t *m, int t, int first_llr, int second_llr, int keep,
     b.tdata = (first_llr & 63) | (keep == 3 ? (second_llr & 63) << 8 : 0);
     b.tkeep = keep;
     b.tlast = last;
-    b.due = cycle + (int64_t)(m->csr.latency & 1023);
+    b.stamp[0] = stamp0;
+    b.stamp[1] = stamp1;
+    b.due = stamp0 + (int64_t)(m->csr.latency & 1023);
     b.depart = b.due;
     if (leave + ALS_OUT_LAT > b.due) {
         b.depart = leave + ALS_OUT_LAT;
@@ -67,14 +69,14 @@ static void bit_in(als_model_t *m, int t, int llr, int first, int last, int64_t 
         pk->pending = 0;
     if (!pk->pending) {
         if (last) {
-            emit(m, t, v, 0, 1, 1, cycle, leave);
+            emit(m, t, v, 0, 1, 1, cycle, cycle, leave);
         } else {
             pk->pending = 1;
             pk->llr0 = v;
             pk->cycle0 = cycle;
         }
     } else {
-        emit(m, t, pk->llr0, v, 3, last, cycle, leave);
+        emit(m, t, pk->llr0, v, 3, last, pk->cycle0, cycle, leave);
         pk->pending = 0;
     }
 }

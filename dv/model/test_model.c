@@ -252,10 +252,20 @@ static void sector_test(const bank_t *b, double offset, int sectors)
         int depart;
         int prev_depart = -1;
         long order_errors = 0;
+        int stamp0;
+        int stamp1;
+        long latency_max = 0;
+        long due_errors = 0;
 
-        while (als_mdl_beat_pop_at(m, t, &tdata, &tkeep, &tlast, &due, &depart)) {
+        while (als_mdl_beat_pop_stamped(m, t, &tdata, &tkeep, &tlast, &due, &depart, &stamp0, &stamp1)) {
             int lane;
             beats++;
+            if (depart - stamp0 > latency_max)
+                latency_max = depart - stamp0;
+            if (depart - stamp1 > latency_max)
+                latency_max = depart - stamp1;
+            if (due - stamp0 != LATENCY)
+                due_errors++;
             for (lane = 0; lane < 2; lane++) {
                 int v;
                 long sector;
@@ -282,8 +292,9 @@ static void sector_test(const bank_t *b, double offset, int sectors)
             if (depart > due)
                 late++;
             if (t == 1) {
-                long later = (bits - 1) / SECTOR * SECTOR_LEN + PREAMBLE + 32 + (bits - 1) % SECTOR;
-                long delta = (due - LATENCY - start) - later / 2;
+                long first = bits - (tkeep == 3 ? 2 : 1);
+                long earlier = first / SECTOR * SECTOR_LEN + PREAMBLE + 32 + first % SECTOR;
+                long delta = (due - LATENCY - start) - earlier / 2;
                 if (delta < offset_min)
                     offset_min = delta;
                 if (delta > offset_max)
@@ -291,8 +302,8 @@ static void sector_test(const bank_t *b, double offset, int sectors)
             }
         }
         printf("%s bank, offset %+.0e, track %d: %ld bits, %ld beats, %ld bit errors, %ld tlast/tkeep errors, "
-               "max lateness %ld\n",
-               b->tag, offset, t, bits, beats, errors, bad_last, max_late);
+               "max lateness %ld, max llr latency %ld\n",
+               b->tag, offset, t, bits, beats, errors, bad_last, max_late, latency_max);
         snprintf(what, sizeof(what), "%s bank, offset %+.0e track %d delivers every data bit once", b->tag, offset, t);
         check(bits == (long)sectors * SECTOR, what);
         snprintf(what, sizeof(what), "%s bank, offset %+.0e track %d hard decisions equal written bits", b->tag, offset, t);
@@ -308,6 +319,12 @@ static void sector_test(const bank_t *b, double offset, int sectors)
             snprintf(what, sizeof(what), "%s bank, offset %+.0e track 2 at most 10 cycles late", b->tag, offset);
             check(max_late <= 10, what);
         }
+        snprintf(what, sizeof(what), "%s bank, offset %+.0e track %d beats due at their earlier llr", b->tag, offset,
+                 t);
+        check(due_errors == 0, what);
+        snprintf(what, sizeof(what), "%s bank, offset %+.0e track %d every llr within %d cycles of its stamp", b->tag,
+                 offset, t, LATENCY + 10);
+        check(latency_max <= LATENCY + 10, what);
     }
     {
         int spread = als_mdl_spread_max(m);
