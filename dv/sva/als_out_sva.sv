@@ -4,6 +4,7 @@ module als_out_sva (
     input logic [11:0] now,
     input logic [ 1:0] bit_vld,
     input logic [ 1:0] bit_first,
+    input logic [23:0] bit_due,
     input logic        half_vld,
     input logic        half0_vld,
     input logic        spill_vld,
@@ -12,6 +13,7 @@ module als_out_sva (
     input logic        beat_vld,
     input logic        beat_first,
     input logic        beat_last,
+    input logic        beat_keep,
     input logic [11:0] beat_due,
     input logic        to_hold,
     input logic        hold_vld,
@@ -46,6 +48,8 @@ module als_out_sva (
   logic held_first;
   longint held_due;
   logic resync;
+  logic [11:0] bit_dues[$];
+  int beat_bits;
 
   logic present;
   logic [18:0] port_word;
@@ -64,6 +68,29 @@ module als_out_sva (
     head_expect = head_due;
     if (pending && queue[0].earliest > head_expect) head_expect = queue[0].earliest;
     if (pending && last_leave + 1 > head_expect) head_expect = last_leave + 1;
+  end
+
+  // every beat is due with its earlier bit, one or two bits of the packer input per beat in order
+  assign beat_bits = beat_vld && beat_keep ? 2 : 1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bit_dues.delete();
+    end else begin
+      if (beat_vld) begin
+        a_due_earlier_bit :
+        assert (bit_dues.size() >= beat_bits && beat_due == bit_dues[0])
+        else
+          $error(
+              "beat due %0d, its earlier bit due %0d",
+              beat_due,
+              bit_dues.size() ? bit_dues[0] : 12'd0
+          );
+        for (int n = 0; n < beat_bits && bit_dues.size() != 0; n++) void'(bit_dues.pop_front());
+      end
+      for (int lane = 0; lane < 2; lane++)
+      if (bit_vld[lane]) bit_dues.push_back(bit_due[12*lane+:12]);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,6 +207,7 @@ bind als_out als_out_sva u_als_out_sva1 (
     .now       (now_q),
     .bit_vld   (u_pack1.bit_vld_i),
     .bit_first (u_pack1.first_i),
+    .bit_due   (u_pack1.due_i),
     .half_vld  (u_pack1.half_vld_q),
     .half0_vld (u_pack1.half0_vld),
     .spill_vld (u_pack1.spill_vld_q),
@@ -188,6 +216,7 @@ bind als_out als_out_sva u_als_out_sva1 (
     .beat_vld  (u_stream1.beat_vld_i),
     .beat_first(u_stream1.beat_first_i),
     .beat_last (u_stream1.beat_i[13]),
+    .beat_keep (u_stream1.beat_i[12]),
     .beat_due  (u_stream1.beat_due_i),
     .to_hold   (u_stream1.to_hold),
     .hold_vld  (u_stream1.hold_vld_q),
@@ -210,6 +239,7 @@ bind als_out als_out_sva u_als_out_sva2 (
     .now       (now_q),
     .bit_vld   (u_pack2.bit_vld_i),
     .bit_first (u_pack2.first_i),
+    .bit_due   (u_pack2.due_i),
     .half_vld  (u_pack2.half_vld_q),
     .half0_vld (u_pack2.half0_vld),
     .spill_vld (u_pack2.spill_vld_q),
@@ -218,6 +248,7 @@ bind als_out als_out_sva u_als_out_sva2 (
     .beat_vld  (u_stream2.beat_vld_i),
     .beat_first(u_stream2.beat_first_i),
     .beat_last (u_stream2.beat_i[13]),
+    .beat_keep (u_stream2.beat_i[12]),
     .beat_due  (u_stream2.beat_due_i),
     .to_hold   (u_stream2.to_hold),
     .hold_vld  (u_stream2.hold_vld_q),

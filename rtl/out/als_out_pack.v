@@ -22,6 +22,7 @@ module als_out_pack (
   reg half_vld_q;
   reg [LW-1:0] half_llr_q;
   reg half_first_q;
+  reg [DW-1:0] half_due_q;
 
   reg spill_vld_q;
   reg [BEAT_W-1:0] spill_q;
@@ -46,9 +47,11 @@ module als_out_pack (
   wire [BEAT_W-1:0] beat0 = pair0 ? {last_i[0], 1'b1, llr0, half_llr_q} :
       {1'b1, 1'b0, {LW{1'b0}}, llr0};
   wire beat0_first = pair0 ? half_first_q : first_i[0];
+  wire [DW-1:0] beat0_due = pair0 ? half_due_q : due0;
   wire half0_vld = bit_vld_i[0] ? (start0 && !last_i[0]) : half_vld_q;
   wire [LW-1:0] half0_llr = bit_vld_i[0] ? llr0 : half_llr_q;
   wire half0_first = bit_vld_i[0] ? first_i[0] : half_first_q;
+  wire [DW-1:0] half0_due = bit_vld_i[0] ? due0 : half_due_q;
 
   // lane 1 against what lane 0 left
   wire start1 = first_i[1] || !half0_vld;
@@ -58,19 +61,23 @@ module als_out_pack (
   wire [BEAT_W-1:0] beat1 = pair1 ? {last_i[1], 1'b1, llr1, half0_llr} :
       {1'b1, 1'b0, {LW{1'b0}}, llr1};
   wire beat1_first = pair1 ? half0_first : first_i[1];
+  wire [DW-1:0] beat1_due = pair1 ? half0_due : due1;
   wire half1_vld = bit_vld_i[1] ? (start1 && !last_i[1]) : half0_vld;
   wire [LW-1:0] half1_llr = bit_vld_i[1] ? llr1 : half0_llr;
   wire half1_first = bit_vld_i[1] ? first_i[1] : half0_first;
+  wire [DW-1:0] half1_due = bit_vld_i[1] ? due1 : half0_due;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       half_vld_q   <= 1'b0;
       half_llr_q   <= {LW{1'b0}};
       half_first_q <= 1'b0;
+      half_due_q   <= {DW{1'b0}};
     end else begin
       half_vld_q   <= half1_vld;
       half_llr_q   <= half1_llr;
       half_first_q <= half1_first;
+      half_due_q   <= half1_due;
     end
   end
 
@@ -91,11 +98,11 @@ module als_out_pack (
       end else if (beat0_vld) begin
         beat_q <= beat0;
         beat_first_q <= beat0_first;
-        beat_due_q <= due0;
+        beat_due_q <= beat0_due;
       end else begin
         beat_q <= beat1;
         beat_first_q <= beat1_first;
-        beat_due_q <= due1;
+        beat_due_q <= beat1_due;
       end
     end
   end
@@ -111,11 +118,11 @@ module als_out_pack (
       if (spill_vld_q && beat0_vld) begin
         spill_q <= beat0;
         spill_first_q <= beat0_first;
-        spill_due_q <= due0;
+        spill_due_q <= beat0_due;
       end else begin
         spill_q <= beat1;
         spill_first_q <= beat1_first;
-        spill_due_q <= due1;
+        spill_due_q <= beat1_due;
       end
     end
   end
