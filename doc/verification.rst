@@ -103,6 +103,40 @@ Top-level tests
      - LATENCY, DET, LOOP, PREEQ and LMS written to other legal values and read back before a truncated
        read with decision-directed LMS
 
+The tests with a long read at the read-length limit (``reads_limit``, ``reads_limit_neg``,
+``reads_limit_std``, ``reads_min_gap`` and the limit tests below) measure the latency of every LLR from
+the stamp that the model gives its step. A track-1 stamp must be the intake cycle of the LLR's own
+written bit, and a track-2 stamp must lie within two cycles of that of its bit's true instant. The earlier
+LLR of every track-1 beat must leave at exactly ``LATENCY``, that of a track-2 beat at most 10 cycles
+later, and no LLR above 600 cycles. ``make latency-hist`` prints the histograms and the largest latency per
+track of ``reads_limit`` and ``reads_limit_neg``, and fails above 600.
+
+Long tests
+~~~~~~~~~~
+
+``make test-slip`` runs the long reads of ``dv/tests/slip_tests.txt`` outside ``make ci``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - stimulus
+   * - ``reads_limit_gap``
+     - two reads of 16 full sectors and one of one sector at +5x10^-4, each after the minimum gap
+   * - ``read_late``, ``read_past_limit``
+     - one read of 24 (28) full sectors at +5x10^-4, then one sector, late beats (and the overrun) against
+       the model
+   * - ``read_at_limit``
+     - one read at +5x10^-4 that holds exactly 320 track-2 slips, in 17 full sectors and a last sector cut
+       by the read gate, then one full sector after a gap of 210 cycles; no late or overrun bit
+   * - ``read_at_limit_neg``
+     - the same at -5x10^-4 with exactly 320 track-1 slips and a gap of 50 cycles
+   * - ``read_over_budget``
+     - the same read at +5x10^-4 with 336 track-2 slips, one more than the budget admits in either issue
+       lane; every departure and the late bits against the model, and the first late beat after the 335th
+       or 336th slip
+
 Coverage
 --------
 

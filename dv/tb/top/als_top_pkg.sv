@@ -504,6 +504,7 @@ package als_top_pkg;
     bit last;
     longint due;
     longint depart;
+    longint stamp[2];
   } model_beat_t;
 
   class stream_check;

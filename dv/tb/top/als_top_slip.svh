@@ -19,7 +19,15 @@
   localparam real ALIGN_SHARE = 0.95;
   localparam real SETTLE_BOUND = 0.1;
 
-  // per-beat latency
+  // reads holding an exact number of slips: the limit of 320, and one more surplus step than the budget
+  // of 167 cycles admits in either issue lane
+  localparam longint LIMIT_SLIPS = 320;
+  localparam longint BUDGET_SLIPS = 336;
+  localparam longint BUDGET_LATE_FIRST = 335;
+  localparam longint SLIP_HALF_SPACING = 1000;
+  localparam real EXACT_PHASE = 0.5;
+
+  // per-llr latency
   localparam longint TRACK2_LATE_MAX = 10;
   localparam longint LATENCY_LIMIT = 600;
 
@@ -27,14 +35,25 @@
   bit lock_test = 0;
   bit past_limit_test = 0;
   bit gap_test = 0;
+  bit exact_test = 0;
+  bit budget_test = 0;
+  longint exact_slips = 0;
+  int exact_kind = 0;
+  int exact_read = -1;
+  longint exact_count[3] = '{0, 0, 0};
+  longint exact_stamps[$];
+  longint exact_gap = 0;
+  longint budget_late[1:2] = '{0, 0};
+  longint budget_first_late[1:2] = '{-1, -1};
   bit past_overrun = 0;
   int gap_reads_expected = 0;
   sector_t latency_sectors[1:2][$];
   int latency_position[1:2] = '{0, 0};
   longint latency_hist[1:2][longint];
   longint latency_beats[1:2] = '{0, 0};
+  longint latency_llrs[1:2] = '{0, 0};
+  longint latency_max[1:2] = '{-1, -1};
   longint stamp_mismatch = 0;
-  longint latency_stamp_last = -1;
 
   // phase samples of the lock test, one per intake cycle of the read
   longint lock_c0 = -1;
@@ -49,41 +68,41 @@
   longint locked_cycles = 0;
   real lock_phase = 0.0;
 
-  // every beat against its own bits: track 1 exactly at LATENCY, track 2 at most 10 cycles above it
+  // Every llr against its own sample, the intake cycle that the model stamps on its step. A track-1 stamp
+  // must be the cycle of the llr's own written bit, and a track-2 stamp lie within two cycles of the cycle
+  // of its bit's true instant. A beat is due at its earlier llr, so that llr leaves at exactly LATENCY on
+  // track 1 and at most TRACK2_LATE_MAX later on track 2.
   function automatic void latency_take(int track, port_beat_t seen, model_beat_t expected);
     int bits = (seen.keep & 2) != 0 ? 2 : 1;
-    int offset = 0;
-    longint later = 0;
-    longint stamp = expected.due - LATENCY;
-    longint latency = 0;
-    bit together = 0;
+    longint earlier = seen.appear - expected.stamp[0];
     if (latency_sectors[track].size() == 0) begin
       fail($sformatf("track %0d: beat %0d outside the planned sectors", track, latency_beats[track]));
       return;
     end
-    offset = latency_sectors[track][0].first_bit + latency_position[track] + bits - 1;
-    later = longint'(offset);
-    if (track == 1) begin
-      if (cycle_of_index(later + EQ_DELAY) != stamp) stamp_mismatch++;
-      stamp = cycle_of_index(later + EQ_DELAY);
-    end else begin
-      // the partner of a track-2 bit lies within about a bit of its true instant
-      longint near = cycle_of_index(longint'($floor(als_chan_t2_instant(chan, later) + 0.5)) + EQ_DELAY);
-      if (stamp < near - 2 || stamp > near + 2) stamp_mismatch++;
+    for (int lane = 0; lane < bits; lane++) begin
+      longint index = longint'(latency_sectors[track][0].first_bit) + longint'(latency_position[track]) + longint'(lane);
+      longint stamp = expected.stamp[lane];
+      longint latency = seen.appear - stamp;
+      if (track == 1) begin
+        if (cycle_of_index(index + EQ_DELAY) != stamp) stamp_mismatch++;
+      end else begin
+        longint near = cycle_of_index(longint'($floor(als_chan_t2_instant(chan, index) + 0.5)) + EQ_DELAY);
+        if (stamp < near - 2 || stamp > near + 2) stamp_mismatch++;
+      end
+      if (!latency_hist[track].exists(latency)) latency_hist[track][latency] = 0;
+      latency_hist[track][latency]++;
+      if (latency > latency_max[track]) latency_max[track] = latency;
+      if (latency > LATENCY_LIMIT)
+        fail($sformatf("track %0d: llr %0d of beat %0d latency %0d above %0d", track, lane, latency_beats[track],
+                       latency, LATENCY_LIMIT));
+      latency_llrs[track]++;
     end
-    latency = seen.appear - stamp;
-    if (!latency_hist[track].exists(latency)) latency_hist[track][latency] = 0;
-    latency_hist[track][latency]++;
-    // the second of two beats of a truncated sector that fall due together leaves a cycle later
-    together = track == 1 && seen.last && latency == LATENCY + 1 && stamp == latency_stamp_last;
-    latency_stamp_last = track == 1 ? stamp : latency_stamp_last;
-    if (track == 1 && latency != LATENCY && !together)
-      fail($sformatf("track 1: beat %0d latency %0d, programmed %0d", latency_beats[1], latency, LATENCY));
-    if (track == 2 && (latency < LATENCY || latency > LATENCY + TRACK2_LATE_MAX))
-      fail($sformatf("track 2: beat %0d latency %0d, programmed %0d", latency_beats[2], latency, LATENCY));
-    if (latency > LATENCY_LIMIT)
-      fail($sformatf("track %0d: beat %0d latency %0d above %0d", track, latency_beats[track], latency,
-                     LATENCY_LIMIT));
+    if (track == 1 && earlier != LATENCY)
+      fail($sformatf("track 1: beat %0d earlier llr latency %0d, programmed %0d", latency_beats[1], earlier,
+                     LATENCY));
+    if (track == 2 && (earlier < LATENCY || earlier > LATENCY + TRACK2_LATE_MAX))
+      fail($sformatf("track 2: beat %0d earlier llr latency %0d, programmed %0d", latency_beats[2], earlier,
+                     LATENCY));
     latency_position[track] += bits;
     if (seen.last) begin
       void'(latency_sectors[track].pop_front());
@@ -158,6 +177,130 @@
       als_chan_write_sector(chan, track, PREAMBLE_BITS, SYNC_MARK, SECTOR_DATA_BITS, CHAN_RANDOM);
   endtask
 
+  // surplus track-2 bits of the channel between two track-1 bit indices, negative for track-1 slips
+  function automatic longint channel_surplus(longint start, longint stop);
+    return track2_index_at(real'(stop)) - track2_index_at(real'(start)) - (stop - start);
+  endfunction
+
+  // half a slip spacing before the channel's surplus reaches slips + 1, so that the loop's own slips,
+  // which follow the channel's by about an eighth of a bit of phase, number exactly slips
+  function automatic longint exact_stop(longint start, longint slips);
+    longint low = start;
+    longint high = start + (slips + 2) * 4 * SLIP_HALF_SPACING;
+    while (high - low > 1) begin
+      longint middle = (low + high) / 2;
+      longint surplus = channel_surplus(start, middle);
+      if (surplus < 0) surplus = -surplus;
+      if (surplus >= slips + 1) high = middle;
+      else low = middle;
+    end
+    return (high - SLIP_HALF_SPACING) & ~longint'(1);
+  endfunction
+
+  // One read of full sectors and a shorter last sector that the read gate cuts, then one full sector after
+  // the minimum gap. Each track's last sector of the first read is written 64 bits past the read's end.
+  task automatic plan_exact_reads(longint slips, bit positive);
+    longint next[2] = '{0, 0};
+    longint start = READ_LEAD;
+    longint stop = exact_stop(READ_LEAD, slips);
+    exact_gap = GAP_BASE_CYCLES + (positive ? (slips + 1) / 2 : 0);
+    for (int read = 0; read < 2; read++) begin
+      window_t window;
+      for (int track = 1; track <= 2; track++) begin
+        longint end_bit = track == 1 ? stop : track2_index_at(real'(stop));
+        bit more = 1;
+        for (int index = 0; more; index++) begin
+          longint preamble = longint'(PREAMBLE_BITS);
+          longint first;
+          int data_bits = SECTOR_DATA_BITS;
+          sector_t expected;
+          if (read > 0 && index == 0)
+            preamble = (track == 1 ? start : track2_index_at(real'(start))) + longint'(PREAMBLE_BITS) - next[track-1];
+          first = next[track-1] + preamble + longint'(SYNC_BITS);
+          expected = '{first_bit: int'(first), count: SECTOR_DATA_BITS, tolerance: 0, read: reads_planned};
+          more = read == 0;
+          if (read == 0 && first + longint'(SECTOR_DATA_BITS) + TAIL_BITS > end_bit) begin
+            if (end_bit - first < 2 * TAIL_BITS) break;
+            data_bits = int'(end_bit - first) + 64;
+            if (data_bits > SECTOR_DATA_BITS) data_bits = SECTOR_DATA_BITS;
+            // the bits of the last EQ_DELAY samples of a read have no equalized sample
+            expected.count = track == 1 ? int'(stop - EQ_DELAY - first) : track2_bits_before(int'(first), stop - EQ_DELAY);
+            expected.tolerance = track == 1 ? 2 : 3;
+            more = 0;
+          end
+          als_chan_write_sector(chan, track, int'(preamble), SYNC_MARK, data_bits, CHAN_RANDOM);
+          if (track == 1) begin
+            written1.sectors.push_back(expected);
+            kd1.add_sector(chan, 1, expected.first_bit, data_bits, reads_planned);
+          end else begin
+            written2.sectors.push_back(expected);
+            kd2.add_sector(chan, 2, expected.first_bit, data_bits, reads_planned);
+          end
+          pass1.firsts[track-1].push_back(expected.first_bit);
+          next[track-1] = first + longint'(data_bits);
+        end
+      end
+      if (read > 0) begin
+        stop = next[0];
+        if (longint'($ceil(als_chan_t2_instant(chan, next[1]))) > stop)
+          stop = longint'($ceil(als_chan_t2_instant(chan, next[1])));
+        stop = (stop + TAIL_BITS + 1) & ~longint'(1);
+      end
+      window = '{start: start, stop: stop, read: reads_planned};
+      windows.push_back(window);
+      read_plan.push_back(window);
+      reads_planned++;
+      start = stop + 2 * exact_gap;
+    end
+    for (int track = 1; track <= 2; track++)
+      als_chan_write_sector(chan, track, PREAMBLE_BITS, SYNC_MARK, SECTOR_DATA_BITS, CHAN_RANDOM);
+  endtask
+
+  // slip steps of the first read, with the stamps of its track-2 slips
+  function automatic void exact_step(int rec_lo);
+    int kind = rec_lo & 3;
+    int stamp = (rec_lo >> 19) & 4095;
+    if (!exact_test) return;
+    if (((rec_lo >> 7) & 1) != 0) exact_read++;
+    // the closing slip of a read carries the end-of-read flag and adds no delivered bit
+    if (exact_read != 0 || (kind != 1 && kind != 2) || ((rec_lo >> 8) & 1) != 0) return;
+    exact_count[kind]++;
+    if (kind == 1) exact_stamps.push_back(cycle - ((cycle - longint'(stamp)) & 4095));
+  endfunction
+
+  // late beats of the read past the budget: track 1 is late exactly where it leaves after its due time
+  function automatic void budget_take(int track, port_beat_t seen, model_beat_t expected);
+    bit late = track == 1 ? seen.appear > expected.due : seen.appear > expected.due && seen.appear > seen.previous + 1;
+    if (!late) return;
+    budget_late[track]++;
+    if (budget_first_late[track] < 0) budget_first_late[track] = expected.stamp[1];
+  endfunction
+
+  task automatic check_exact();
+    int other = 3 - exact_kind;
+    int unsigned late_mask = 32'h180;
+    int unsigned model_sticky = als_mdl_sticky(model);
+    if (exact_count[exact_kind] != exact_slips || exact_count[other] != 0)
+      fail($sformatf("first read holds %0d track-2 and %0d track-1 slips, planned %0d of kind %0d",
+                     exact_count[1], exact_count[2], exact_slips, exact_kind));
+    if (reads_started != 2) fail($sformatf("%0d reads started, expected 2", reads_started));
+    note = $sformatf("%s, EXACT slips=%0d/%0d gap=%0d", note, exact_count[1], exact_count[2], exact_gap);
+    if (!budget_test) return;
+    if ((end_sticky & 32'h200) != 0) fail($sformatf("sticky %08h has the overrun bit", end_sticky));
+    if ((end_sticky & late_mask) != (model_sticky & late_mask) || (end_sticky & 32'h80) == 0)
+      fail($sformatf("late bits of sticky %08h, model %08h, track 1 must be late", end_sticky, model_sticky));
+    if (budget_late[1] == 0) fail("track 1: no beat left after its due time");
+    else begin
+      longint ahead = 0;
+      foreach (exact_stamps[index]) if (exact_stamps[index] <= budget_first_late[1]) ahead++;
+      if (ahead < BUDGET_LATE_FIRST || ahead > BUDGET_SLIPS)
+        fail($sformatf("track 1: first late beat after %0d track-2 slips, expected %0d or %0d", ahead,
+                       BUDGET_LATE_FIRST, BUDGET_SLIPS));
+      note = $sformatf("%s, BUDGET first_late_after=%0d", note, ahead);
+    end
+    note = $sformatf("%s late_beats=%0d/%0d sticky=%08h", note, budget_late[1], budget_late[2], end_sticky);
+  endtask
+
   // test cases of this file, called for a name the main list does not know
   task automatic slip_configure(output bit known);
     known = 1;
@@ -211,6 +354,21 @@
         note = $sformatf("%0d full sectors in one read at +5e-4, then one sector after the minimum gap",
                          counts[0]);
       end
+      "read_at_limit", "read_at_limit_neg", "read_over_budget": begin
+        bit positive = test_name != "read_at_limit_neg";
+        budget_test = test_name == "read_over_budget";
+        exact_slips = budget_test ? BUDGET_SLIPS : LIMIT_SLIPS;
+        exact_kind = positive ? 1 : 2;
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", positive ? 5.0e-4 : -5.0e-4);
+        als_chan_set(chan, "t2_phase", EXACT_PHASE);
+        plan_exact_reads(exact_slips, positive);
+        exact_test = 1;
+        gap_test = !budget_test;
+        gap_reads_expected = 2;
+        note = $sformatf("one read of %0d track-%0d slips at %s5e-4 in full sectors and a shorter last one, then one sector after a gap of %0d cycles",
+                         exact_slips, positive ? 2 : 1, positive ? "+" : "-", exact_gap);
+      end
       "lock_pos", "lock_neg": begin
         bit positive = test_name == "lock_pos";
         als_chan_set(chan, "t2_offset", positive ? 5.0e-4 : -5.0e-4);
@@ -234,6 +392,14 @@
       stream2.keep_log = 1;
       latency_sectors[1] = written1.sectors;
       latency_sectors[2] = written2.sectors;
+    end
+    if (budget_test) begin
+      stream1.keep_log = 1;
+      stream2.keep_log = 1;
+      stream1.depart_timing = 1;
+      stream2.depart_timing = 1;
+      stream1.late_bound = 0;
+      stream2.late_bound = 0;
     end
     if (past_limit_test) begin
       stream1.depart_timing = 1;
@@ -429,6 +595,10 @@
       while (stream1.seen_log.size() != 0) past_take(1, stream1.seen_log.pop_front(), stream1.model_log.pop_front());
       while (stream2.seen_log.size() != 0) past_take(2, stream2.seen_log.pop_front(), stream2.model_log.pop_front());
     end
+    if (budget_test) begin
+      while (stream1.seen_log.size() != 0) budget_take(1, stream1.seen_log.pop_front(), stream1.model_log.pop_front());
+      while (stream2.seen_log.size() != 0) budget_take(2, stream2.seen_log.pop_front(), stream2.model_log.pop_front());
+    end
     if (lock_test) lock_sample();
   endtask
 
@@ -437,10 +607,14 @@
     if (latency_test) begin
       if (latency_beats[1] == 0 || latency_beats[2] == 0) fail("no beat latency was measured");
       if (stamp_mismatch != 0)
-        fail($sformatf("%0d beats whose model stamp is not their bits' intake cycle", stamp_mismatch));
+        fail($sformatf("%0d llrs whose model stamp is not their bit's intake cycle", stamp_mismatch));
       $display("%s", latency_histogram(1));
       $display("%s", latency_histogram(2));
-      note = $sformatf("%s, latency on %0d/%0d beats", note, latency_beats[1], latency_beats[2]);
+      for (int track = 1; track <= 2; track++)
+        $display("LATENCY track%0d llrs=%0d max=%0d limit=%0d", track, latency_llrs[track], latency_max[track],
+                 LATENCY_LIMIT);
+      note = $sformatf("%s, latency on %0d/%0d llrs, max %0d/%0d", note, latency_llrs[1], latency_llrs[2],
+                       latency_max[1], latency_max[2]);
     end
     if (gap_test) begin
       if (reads_started != longint'(gap_reads_expected))
@@ -450,4 +624,5 @@
     end
     if (lock_test) check_lock();
     if (past_limit_test) check_past_limit();
+    if (exact_test) check_exact();
   endtask

@@ -434,31 +434,33 @@ module als_top_tb;
   endtask
 
   task automatic pop_model();
-    int te, tdata, tkeep, tlast, due, depart;
+    int te, tdata, tkeep, tlast, due, depart, stamp0, stamp1;
     int rec_lo, rec_hi, llr1, llr2;
     model_beat_t beat;
     while (als_mdl_te_pop(model, te) != 0) model_te.push_back(te & 1023);
-    while (als_mdl_beat_pop_at(
-        model, 1, tdata, tkeep, tlast, due, depart
+    while (als_mdl_beat_pop_stamped(
+        model, 1, tdata, tkeep, tlast, due, depart, stamp0, stamp1
     ) != 0) begin
       beat = '{
           data: tdata & 'hFFFF,
           keep: tkeep & 3,
           last: tlast[0],
           due: longint'(due),
-          depart: longint'(depart)
+          depart: longint'(depart),
+          stamp: '{longint'(stamp0), longint'(stamp1)}
       };
       stream1.model_beats.push_back(beat);
     end
-    while (als_mdl_beat_pop_at(
-        model, 2, tdata, tkeep, tlast, due, depart
+    while (als_mdl_beat_pop_stamped(
+        model, 2, tdata, tkeep, tlast, due, depart, stamp0, stamp1
     ) != 0) begin
       beat = '{
           data: tdata & 'hFFFF,
           keep: tkeep & 3,
           last: tlast[0],
           due: longint'(due),
-          depart: longint'(depart)
+          depart: longint'(depart),
+          stamp: '{longint'(stamp0), longint'(stamp1)}
       };
       stream2.model_beats.push_back(beat);
     end
@@ -471,6 +473,7 @@ module als_top_tb;
       if (banks1 != null) banks1.take(rec_lo);
       if (banks2 != null) banks2.take(rec_lo);
       if (slip_steps != null) slip_steps.take(rec_lo);
+      exact_step(rec_lo);
       if ((rec_lo & 3) == 1) slips2++;
       if ((rec_lo & 3) == 2) slips1++;
     end

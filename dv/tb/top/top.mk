@@ -102,11 +102,14 @@ lock: $(TOP_BIN)
 lock-list: $(TOP_BIN)
 	$(call TOP_LIST,$(LOCK_TESTS))
 
-# per-beat latency histograms of full sectors at +5e-4 and -5e-4
+# per-llr latency histograms of full sectors at +5e-4 and -5e-4, and the largest latency per track
 latency-hist: $(TOP_BIN)
-	@for name in reads_limit reads_limit_neg; do \
+	@status=0; for name in reads_limit reads_limit_neg; do \
 	  set -- $$(awk -v t=$$name '$$1 == t' $(TOP_TESTS)); seed=$$2; budget=$$3; \
 	  $(TOP_RUN); \
 	  grep "^HIST" $(TOP_BUILD)/$$name.log | sed "s/^/$$name /"; \
-	  [ $$result = PASS ] || exit 1; \
-	done
+	  grep "^LATENCY track" $(TOP_BUILD)/$$name.log | sed "s/^/$$name /"; \
+	  awk '/^LATENCY track/ { n++; split($$4, v, "="); split($$5, l, "="); if (v[2] + 0 > l[2] + 0) bad++ } \
+	    END { exit !(n == 2 && bad == 0) }' $(TOP_BUILD)/$$name.log || { echo "latency-hist: $$name above the limit or unmeasured"; status=1; }; \
+	  [ $$result = PASS ] || status=1; \
+	done; exit $$status
