@@ -7,7 +7,7 @@ N7, and the top-level testbench found N8. The noise predictor, the second pass, 
 the equalizer delay, the clamped loop word and the shorter detector schedule were reviewed in the same way
 before they were merged, which gave V1 to V7. The capture SRAM, the known-data timing rule, the read-gate
 gap and the overrun point were reviewed in the same way, which gave C1 to C10, and the bank ownership proof
-found F1. Each row gives the failing case, its severity, the fix now
+found F1. Later changes to the architecture were reviewed in the same way, which gave the D rows. Each row gives the failing case, its severity, the fix now
 in the architecture manual, and the test or run that covers it. A test named here as planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
 
@@ -38,8 +38,8 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - Track-2 beats leave at the later of their due time and one cycle after the previous beat. The latency
        rises at most 10 cycles per sector and recovers in the preamble.
-     - latency of every beat against the intake cycle of its later bit in ``reads_limit`` and
-       ``reads_limit_neg``, histograms from ``make latency-hist``
+     - latency of every LLR against its own sample in ``reads_limit`` and ``reads_limit_neg``, histograms
+       and the largest latency per track from ``make latency-hist``
    * - R3
      - Capture at two steps per cycle into one single-port SRAM lost every other step.
      - serious
@@ -301,17 +301,48 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - A beat is due at its later bit's stamp plus LATENCY, so the earlier LLR of a track-1 beat leaves
        LATENCY + 1 cycles after its own sample, 601 at LATENCY 600, and a track-2 LLR up to LATENCY + 11.
      - serious
-     - open; a beat due at its earlier bit's stamp, or LATENCY capped at 589
-     - none
+     - A beat is due at the stamp of its earlier LLR, in RTL and model, and LATENCY is specified up to 590.
+       Track-1 LLRs leave at LATENCY or LATENCY - 1 and track-2 LLRs at most LATENCY + 10, which is 600 at
+       the default. The budget keeps 7 cycles at the read-length limit.
+     - latency of every LLR against its own sample in ``reads_limit``, ``reads_limit_neg``,
+       ``reads_limit_std``, ``reads_min_gap`` and the limit reads of ``make test-slip``; ``make
+       latency-hist`` (largest latency 590 and 600 on tracks 1 and 2 at +5x10^-4, 590 and 590 at
+       -5x10^-4, against 591 and 600, 591 and 591 on the design before the fix, where the earlier LLR of
+       every track-1 beat left at 591); ``a_due_earlier_bit`` in the output checker
    * - C10
      - The long read of ``reads_limit`` holds about 300 track-2 slips, 20 short of the limit, so the full
        backlog, the 13-cycle margin of the budget and the 210-cycle gap after a read at the limit are not run.
      - serious
-     - open; a read of 320 track-2 slips followed by the minimum gap
-     - none
+     - Reads of exactly 320 track-2 and 320 track-1 slips, each followed by the minimum gap and another read,
+       and a read of 336 track-2 slips, one more than the budget admits in the better issue lane.
+     - ``read_at_limit`` in ``make test-slip`` (17 full sectors and 3,195 bits of an 18th at +5x10^-4 with
+       exactly 320 track-2 slips, then one sector after 210 cycles, every bit once and in order, every beat
+       at its due cycle, no late or overrun bit, largest LLR latency 590 and 600); ``read_at_limit_neg``
+       (the same at -5x10^-4 with 320 track-1 slips and a 50-cycle gap, 590 and 590); ``read_over_budget``
+       (336 track-2 slips) fails and is a known issue: the model makes 370 track-1 beats late by one
+       cycle and the RTL none, because in that read its steps take 394 cycles from issue to the exit of
+       pass 2 against the model's 395
    * - F1
      - A swap applied in the first access cycle of an APB write to the free bank made that bank active, and
        the write, whose error was decided in that cycle, landed in it in the second cycle.
      - serious
      - A pending swap waits through both access cycles of a write to the other bank, in RTL and model.
      - ``als_csr_bank`` proof of ``make formal`` (fails on the old RTL in 6 cycles, proved on the new)
+   * - D3
+     - A truncated read at +5x10^-4 whose last five track-1 bits hold a track-2 slip ends with a tail slip2
+       step carrying track 2's last received bit. The interface stamped a slip bit with the next track-1
+       bit, here the closing step's bit, whose sample lies after the read, while the framing gives the
+       tail step the stamp of the step before it, so the tlast beat's due cycle had two readings one cycle
+       apart.
+     - serious
+     - A slip bit in a read's tail step takes the stamp of the step before it, the read's last intake
+       cycle, in both manuals.
+     - ``tail_slip_trunc`` top-level test (planned): truncated reads at +5x10^-4 with the gate falling 1 to
+       5 track-1 bits after a track-2 slip in track 2's data field, every beat's due cycle against the model
+   * - D4
+     - The budget said a beat turns late at a step backlog of 168 cycles, but a beat whose two bits share
+       a stamp is on time there and turns late at 169.
+     - minor
+     - The text gives 168 for beats whose bits are a cycle apart and 169 for beats whose bits share a
+       stamp. The late rule itself is unchanged and exact.
+     - ``read_late`` in ``make test-slip`` (late beats against the model)

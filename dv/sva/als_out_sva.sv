@@ -84,7 +84,7 @@ module als_out_sva (
           $error(
               "beat due %0d, its earlier bit due %0d",
               beat_due,
-              bit_dues.size() ? bit_dues[0] : 12'd0
+              bit_dues.size() != 0 ? bit_dues[0] : 12'd0
           );
         for (int n = 0; n < beat_bits && bit_dues.size() != 0; n++) void'(bit_dues.pop_front());
       end

@@ -45,6 +45,10 @@
   longint exact_gap = 0;
   longint budget_late[1:2] = '{0, 0};
   longint budget_first_late[1:2] = '{-1, -1};
+  longint budget_moved[1:2] = '{0, 0};
+  longint budget_model_late = 0;
+  longint budget_issue[$];
+  longint budget_pass_hist[longint];
   bit past_overrun = 0;
   int gap_reads_expected = 0;
   sector_t latency_sectors[1:2][$];
@@ -226,6 +230,8 @@
             // the bits of the last EQ_DELAY samples of a read have no equalized sample
             expected.count = track == 1 ? int'(stop - EQ_DELAY - first) : track2_bits_before(int'(first), stop - EQ_DELAY);
             expected.tolerance = track == 1 ? 2 : 3;
+            if (expected.count >= SECTOR_DATA_BITS) expected = '{first_bit: int'(first), count: SECTOR_DATA_BITS,
+                                                                 tolerance: 0, read: reads_planned};
             more = 0;
           end
           als_chan_write_sector(chan, track, int'(preamble), SYNC_MARK, data_bits, CHAN_RANDOM);
@@ -268,9 +274,18 @@
     if (kind == 1) exact_stamps.push_back(cycle - ((cycle - longint'(stamp)) & 4095));
   endfunction
 
-  // late beats of the read past the budget: track 1 is late exactly where it leaves after its due time
+  // Late beats of the read past the budget. Track 1 is late exactly where it leaves after its due time.
+  // The sink is always ready, so every beat must appear in the model's departure cycle, which the timing
+  // check of the stream skips for a beat compared before that cycle.
   function automatic void budget_take(int track, port_beat_t seen, model_beat_t expected);
     bit late = track == 1 ? seen.appear > expected.due : seen.appear > expected.due && seen.appear > seen.previous + 1;
+    if (track == 1 && expected.depart > expected.due) budget_model_late++;
+    if (seen.appear != expected.depart) begin
+      budget_moved[track]++;
+      if (budget_moved[track] <= 5)
+        $display("BUDGET track %0d beat appears %0d, model departure %0d, due %0d, stamps %0d %0d", track,
+                 seen.appear, expected.depart, expected.due, expected.stamp[0], expected.stamp[1]);
+    end
     if (!late) return;
     budget_late[track]++;
     if (budget_first_late[track] < 0) budget_first_late[track] = expected.stamp[1];
@@ -289,6 +304,10 @@
     if ((end_sticky & 32'h200) != 0) fail($sformatf("sticky %08h has the overrun bit", end_sticky));
     if ((end_sticky & late_mask) != (model_sticky & late_mask) || (end_sticky & 32'h80) == 0)
       fail($sformatf("late bits of sticky %08h, model %08h, track 1 must be late", end_sticky, model_sticky));
+    if (budget_moved[1] != 0 || budget_moved[2] != 0)
+      fail($sformatf("%0d/%0d beats away from the model's departure cycle", budget_moved[1], budget_moved[2]));
+    if (budget_late[1] != budget_model_late)
+      fail($sformatf("track 1: %0d beats left after their due time, model %0d", budget_late[1], budget_model_late));
     if (budget_late[1] == 0) fail("track 1: no beat left after its due time");
     else begin
       longint ahead = 0;
@@ -299,6 +318,11 @@
       note = $sformatf("%s, BUDGET first_late_after=%0d", note, ahead);
     end
     note = $sformatf("%s late_beats=%0d/%0d sticky=%08h", note, budget_late[1], budget_late[2], end_sticky);
+    begin
+      string text = "PASSDEPTH";
+      foreach (budget_pass_hist[depth]) text = $sformatf("%s %0d:%0d", text, depth, budget_pass_hist[depth]);
+      $display("%s", text);
+    end
   endtask
 
   // test cases of this file, called for a name the main list does not know
@@ -596,6 +620,14 @@
       while (stream2.seen_log.size() != 0) past_take(2, stream2.seen_log.pop_front(), stream2.model_log.pop_front());
     end
     if (budget_test) begin
+      // cycles from the issue of a step to its exit from pass 2, on the rtl
+      for (int lane = 0; lane < 2; lane++)
+      if (dut.det2_vld[lane] === 1'b1 && budget_issue.size() != 0) begin
+        longint depth = cycle - budget_issue.pop_front();
+        if (!budget_pass_hist.exists(depth)) budget_pass_hist[depth] = 0;
+        budget_pass_hist[depth]++;
+      end
+      for (int lane = 0; lane < 2; lane++) if (dut.frm_step_vld[lane] === 1'b1) budget_issue.push_back(cycle);
       while (stream1.seen_log.size() != 0) budget_take(1, stream1.seen_log.pop_front(), stream1.model_log.pop_front());
       while (stream2.seen_log.size() != 0) budget_take(2, stream2.seen_log.pop_front(), stream2.model_log.pop_front());
     end
