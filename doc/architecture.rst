@@ -721,8 +721,8 @@ Track 2 delivers its bits at up to 2.001 per cycle against the one beat of two b
 per cycle. Within a sector its beats fall behind their due times by half a cycle for every surplus step
 of the sector, so by at most 10 cycles for the 19 surplus steps of a sector at +5x10^-4, and they catch up
 in the next preamble. The largest latency of an LLR is therefore ``LATENCY + 10``, which is 600 cycles at
-the default latency, and ``make latency-hist`` measures it on every LLR of full sectors at +5x10^-4 and
--5x10^-4.
+the default latency. On every LLR of 18 full sectors per track, ``make latency-hist`` measured at most 590
+on track 1 and 600 on track 2 at +5x10^-4, and 590 on both tracks at -5x10^-4.
 
 Between reads the backlog, the closing and tail steps and up to 95 padding steps of the last window must
 drain before the next read's first step is issued. At the limit that is 417 steps, or 209 cycles at two

@@ -320,8 +320,9 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        at its due cycle, no late or overrun bit, largest LLR latency 590 and 600); ``read_at_limit_neg``
        (the same at -5x10^-4 with 320 track-1 slips and a 50-cycle gap, 590 and 590); ``read_over_budget``
        (336 track-2 slips) fails and is a known issue: the model makes 370 track-1 beats late by one
-       cycle and the RTL none, because in that read its steps take 394 cycles from issue to the exit of
-       pass 2 against the model's 395
+       cycle and the RTL none. In that read the RTL's steps take 394 cycles from issue to the exit of
+       pass 2 against the model's 395. A check for beats that leave before the model's departure shows the
+       same disagreement at the onset of late beats in ``read_late`` and ``read_past_limit``.
    * - F1
      - A swap applied in the first access cycle of an APB write to the free bank made that bank active, and
        the write, whose error was decided in that cycle, landed in it in the second cycle.

@@ -522,6 +522,7 @@ package als_top_pkg;
     bit timing_check = 1;
     written_check written;
     bit depart_timing = 0;
+    longint early = 0;
     bit keep_log = 0;
     port_beat_t seen_log[$];
     model_beat_t model_log[$];
@@ -552,6 +553,20 @@ package als_top_pkg;
       target = expected.due;
       if (track == 2 && seen.previous + 1 > target) target = seen.previous + 1;
       if (depart_timing) target = expected.depart;
+      // A beat compared before the model's departure cycle is not timed below, so one that leaves early is
+      // caught here. The tests that time departures keep their sinks ready.
+      if (depart_timing && seen.appear < expected.depart) begin
+        early++;
+        if (early <= 5)
+          fail($sformatf(
+               "track %0d: beat %0d appears at %0d before the model's departure %0d (due %0d)",
+               track,
+               compared,
+               seen.appear,
+               expected.depart,
+               expected.due
+               ));
+      end
       if (seen.previous < target && ready_over(target - ready_window, target)) begin
         timed++;
         if (seen.appear != target)
