@@ -114,7 +114,9 @@ track of ``reads_limit`` and ``reads_limit_neg``, and fails above 600.
 Long tests
 ~~~~~~~~~~
 
-``make test-slip`` runs the long reads of ``dv/tests/slip_tests.txt`` outside ``make ci``.
+``make test-slip`` runs the long reads of ``dv/tests/slip_tests.txt`` outside ``make ci``. Their sinks
+are always ready, and the tests past the limit compare the cycle in which every beat leaves with the
+model's departure, failing a beat that leaves earlier as well as one that leaves later.
 
 .. list-table::
    :header-rows: 1
