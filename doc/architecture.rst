@@ -713,8 +713,9 @@ by about one step per 1,000 cycles, and every two surplus steps delay the steps 
 The 320 surplus steps of the read-length limit take 160 cycles, so the limit is met with 7 cycles to
 spare. A beat whose two bits are a cycle apart turns late once the backlog delays its later bit's step by
 168 cycles, which takes 335 or 336 surplus steps, depending on the lane in which the steps issue. A beat
-whose bits share a stamp turns late at 169 cycles. Both figures hold for the pipeline of 422 cycles, and a
-read whose pass 2 takes 186 cycles turns late one cycle of backlog later. Which kind a track has depends on the parity of its
+whose bits share a stamp turns late at 169 cycles. Both figures hold for the pipeline of 422 cycles. A read
+whose steps take 394 cycles from their issue to the exit of pass 2, one less than the table gives, turns
+late one cycle of backlog later. Which kind a track has depends on the parity of its
 data bit 0, and on track 2 it changes with every track-2 slip.
 
 Track 2 delivers its bits at up to 2.001 per cycle against the one beat of two bits that its port takes
