@@ -60,7 +60,10 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - ``regs`` top-level test (PSLVERR and no effect on a write to the active bank); ``swap_skew``
        top-level test (two swaps between back-to-back sectors with different targets, bit-exact);
        ``swap_weights`` top-level test (the same swaps with banks that differ in FIR taps, target and
-       perceptron weights, and writes to the draining bank refused with no effect)
+       perceptron weights, and writes to the draining bank refused with no effect); ``als_eq_lms_window``
+       and ``als_eq_lms_coef`` proofs of ``make formal`` (an update carries the bank that the filters used
+       for its window and changes only that bank); ``a_lms_bank_in_use`` in every top-level test (the
+       bank is still active or draining when the update lands, not proved)
    * - R5
      - After a sync miss or a truncated sector nothing consumed the rest of that sector's known bits, so
        every later sector trained against the wrong bits.
@@ -92,7 +95,10 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - The step buffers held about 350 records in all with one read port for three readers per engine.
      - serious
      - One circular buffer of 352 steps per pass, replicated three times, each copy serving two readers.
-     - ``test-det`` at full arrival and with gaps, with the buffer overwrite assertion
+     - ``test-det`` at full arrival and with gaps, with the buffer overwrite assertion and
+       ``a_step_buffer_word`` (every step of a unit's job has arrived and is not overwritten when the unit
+       reads the buffer), also in every top-level test. The margin, one cycle at full arrival by design, is not
+       proved, and the harness of the formal manual did not finish.
    * - R9
      - Acquisition through the interpolator, FIR and decisions had a loop delay of about 16 cycles, leaving
        about 15 degrees of phase margin at the gains needed for 400-bit lock.

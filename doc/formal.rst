@@ -1,12 +1,14 @@
 Formal proofs
 =============
 
-The FIFOs, the output streams and the bank ownership of the block are proved with SymbiYosys on harnesses
-that drive the unit through its own ports only. Every proof is unbounded (abc pdr) and runs at a reduced
-size of the same RTL text. ``make formal`` runs them two at a time and fails on a proof that fails or does
-not finish within 1,200 s, except a proof listed in ``dv/tests/known_failures.txt``. Each property is
+The FIFOs, the output streams, the bank ownership and the LMS update path of the block are proved with
+SymbiYosys on harnesses that drive one unit through its own ports. Every proof is unbounded (abc pdr, or
+k-induction where a task says so) and runs on the RTL text as shipped, at a reduced size where a header
+value is replaced for the run. ``make formal`` runs them two at a time and fails on a proof that fails or
+does not finish within 1,200 s, except a proof listed in ``dv/tests/known_failures.txt``. Each property is
 also written as a concurrent assertion in a bound checker under ``dv/sva``, which every top-level test
-runs in Verilator at full size.
+runs in Verilator at full size. Every assumption of a harness is likewise asserted there, so the rules
+under which a proof holds are checked wherever the design runs.
 
 Scoreboard
 ----------
@@ -16,6 +18,32 @@ leaves exactly at its own place among the words that leave. Because the units ne
 this covers every word, so a word lost, duplicated, reordered or read from a stale entry fails the
 proof. The counters of the harness are two bits wider than the capacity needs, so a stale entry from an
 earlier lap never lines up with the chosen place.
+
+Due beats
+---------
+
+The output stream is proved against the due rule of the output section of the architecture manual with
+the due time of every beat left free, so the proof holds for any rule that sets the due times. The harness
+picks one beat freely among those written straight into the buffer with their due time at least the
+5-cycle write lead ahead (beats that are not late). From the cycle in which the time count equals that
+due time, the beat must be on the port in every cycle in which all earlier beats have left. The beat
+therefore reaches the port at its due time, or in the cycle after the previous beat left, while the sink
+is ready. The time count advances by one a cycle, as als_out drives it.
+
+LMS bank
+--------
+
+An LMS update adapts the coefficients of the bank that the filters used for the samples of its window.
+The harness records, for each of the four window slots of als_eq_lms, the bank bit that the intake
+attached to the captured cycle and the cycles since the capture. When an error is taken, its window must
+have been captured exactly 10 cycles earlier with the error's bank, no capture may replace that window
+until the last of the four filters has read it, and the update that follows must carry the same bank. A
+second task proves that an accumulator changes only by an APB write to its own address or by an update of
+its own bank, so LMS never changes the other bank.
+
+That the bank of the samples is still active or draining when the update lands, and so never free for
+firmware, also needs the drain rule of als_csr and the depth of the pipeline. That part is checked by the
+assertion ``a_lms_bank_in_use`` in every top-level test and has no proof.
 
 Proofs
 ------
@@ -38,18 +66,57 @@ Proofs
      - order of the kept beats, nothing lost or duplicated, keep and last bits of every beat, tvalid,
        tdata, tkeep and tlast held while tready is low, at most the buffer plus three beats held, a beat
        dropped only with a full buffer or after a held sector end before the next kept first beat
+   * - als_out_due
+     - ``als_out_stream`` with a 4-beat buffer, a time count that advances by one a cycle and free due
+       times, taking the properties of als_out_stream as proved
+     - a beat that is not late is on the port from its due time on once every earlier beat has left
    * - als_csr_bank
      - ``als_csr`` at full size, APB requester holding each access, PENABLE included, to PREADY
      - an APB write accepted, a coefficient write or a change of a target, shift or the first or last
        perceptron byte only in a free bank, one bank draining at most
+   * - als_eq_lms_window
+     - ``als_eq`` at full size with free samples, errors, kinds and register values
+     - an error meets the window captured 10 cycles earlier with its own bank, the window is not replaced
+       before the last filter has read it, the update carries that bank
+   * - als_eq_lms_coef
+     - ``als_eq`` at full size, k-induction at depth 1
+     - an accumulator changes only by an APB write to it or by an update of its own bank
 
 The harnesses assume what the users of the units guarantee: push lanes filled from lane 0, no push
 beyond the capacity of the banks (als_frm holds at most 512 steps), pops only of valid head words,
 lane 1 only with lane 0, and an APB requester that keeps its access stable until PREADY. A bank drains,
-in the harness, until a step of the new bank leaves pass 2 or the read gate is low with no unit busy.
+in the harness, until a step of the new bank leaves pass 2 or the read gate is low with no unit busy. The
+LMS harness takes the interpolator flags six cycles and the errors of als_frm sixteen cycles behind the
+intake flags, with their bank, errors only on captured cycles and at least four cycles apart, as the
+checker of als_eq asserts (``a_itr_rd``, ``a_itr_sor``, ``a_itr_bank``, ``a_lms_group``,
+``a_lms_spacing``, ``a_lms_bank``). The due proof takes a time count that advances by one a cycle
+(``a_now_step``).
 
-The LMS side of bank ownership (an update only of a bank in use) is checked by a bound assertion in the
-top-level tests and has no proof.
+Detector pass
+-------------
+
+The step buffer and the progress of a step through a pass of als_det have a harness
+(``dv/formal/als_det_fv.sv``) but no proof. The harness checks that every step of a unit's job has
+arrived and has not been overwritten whenever the unit reads the buffer, that each buffer copy serves one
+reader a cycle, and that every step leaves within a stated number of cycles after the last step it waits
+for has arrived (step ``64 w + 95`` for a step of window ``w``, the read's last step for the 32 steps after
+the last window). Its input rule is the read shape that als_frm delivers: the first step after reset
+starts a read, and a read ends with position 31 of the first block after its end-of-read step that starts
+no window. Neither abc pdr nor a bounded search with abc bmc3 finished on it, because the schedule's
+invariants are counting relations between the arrival count, the window descriptors and the unit indices.
+The same checks run as assertions in every top-level test and in ``test-det`` (``a_read_shape0``,
+``a_read_shape1``, ``a_step_buffer_word``, ``a_step_buffer_one_reader``, ``a_pass_progress`` in the
+detector checker), where the progress bound is 200 cycles.
+
+Mutant equivalence
+------------------
+
+``make mutant-proofs`` proves the surviving mutants of ``dv/mutants/equivalent.tsv`` equivalent to the
+shipped RTL with a miter per module under ``dv/mutants/proofs``. Where a miter compares datapath values
+that agree only under a condition, the proof is split into sby tasks, because a solver call that sees
+multiplier operands equal only under a condition does not finish. A first task proves the flops equal
+under their conditions with abc pdr, and each product and the outputs follow in later tasks that assume
+only what an earlier task proved. The M22 proof of ``als_eq_te`` is built this way.
 
 Results
 -------
@@ -78,5 +145,4 @@ at a time, 307 s in all.
        land in the bank it had just activated
      - 162 s for the failing run
 
-The step buffer of als_det, the window of als_nnp and the progress of a due beat through als_out have no
-proof yet.
+The window of als_nnp has no proof yet.

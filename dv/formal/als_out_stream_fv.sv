@@ -10,7 +10,8 @@ module als_out_stream_fv #(
     input wire [11:0] now,
     input wire [11:0] due,
     input wire        tready,
-    input wire [ 3:0] mark_free
+    input wire [ 3:0] mark_free,
+    input wire        pick_free
 );
 
   // reset in the first cycle, then at any time
@@ -117,16 +118,62 @@ module als_out_stream_fv #(
   wire sent_marked = sent_q == mark;
 
   // order, nothing lost or duplicated, stall hold, drops only on overflow
-  always @* begin
-    if (rst_n) begin
-      assert (held <= DEPTH + 3);
-      assert (!tvalid || held != 0);
-      assert (!tvalid || (tdata == {15'd0, sent_marked} && tkeep[0]));
-      assert (!(tvalid && sent_marked) || {tlast, tkeep[1]} == mark_bits_q);
-      assert (!stall_q || (tvalid && tdata == stall_data_q && tkeep == stall_keep_q &&
-                           tlast == stall_last_q));
-      assert (!(drop && prev_vld_q) || prev_held_q >= DEPTH || episode_q);
+  wire stream_ok = held <= DEPTH + 3 && (!tvalid || held != 0) &&
+      (!tvalid || (tdata == {15'd0, sent_marked} && tkeep[0])) &&
+      (!(tvalid && sent_marked) || {tlast, tkeep[1]} == mark_bits_q) &&
+      (!stall_q || (tvalid && tdata == stall_data_q && tkeep == stall_keep_q && tlast == stall_last_q)) &&
+      (!(drop && prev_vld_q) || prev_held_q >= DEPTH || episode_q);
+
+  // the due task takes these as proved by the stream task
+`ifdef CHECK_due
+  always @* if (rst_n) assume (stream_ok);
+`else
+  always @* if (rst_n) assert (stream_ok);
+`endif
+
+`ifdef CHECK_due
+  // The time count advances by one a cycle, as als_out drives it, which a_now_step asserts in every
+  // top-level test. Due times stay free.
+  reg [11:0] now_prev_q;
+  always @(posedge clk) now_prev_q <= now;
+  always @* if (!init_q) assume (now == now_prev_q + 12'd1);
+
+  // A beat picked freely among those written straight into the buffer with their due time at least the
+  // write lead ahead is on the port from its due time on as soon as every earlier beat has left. It so
+  // leaves at the later of its due time and one cycle after the previous beat while the sink is ready.
+  reg picked_q;
+  reg [CNT_W-1:0] pick_place_q;
+  reg [11:0] pick_due_q;
+  reg due_reached_q;
+  reg pick_sent_q;
+  wire pick = pick_free && !picked_q && dut.accept && !dut.hold_vld_q && !dut.beat_slack[11];
+  wire pick_next = picked_q && sent_q == pick_place_q;
+  wire due_reached = due_reached_q || (picked_q && now == pick_due_q);
+  wire pick_sent = pick_sent_q || (send && pick_next);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      picked_q <= 1'b0;
+      pick_place_q <= {CNT_W{1'b0}};
+      pick_due_q <= 12'd0;
+      due_reached_q <= 1'b0;
+      pick_sent_q <= 1'b0;
+    end else begin
+      if (pick) begin
+        picked_q <= 1'b1;
+        pick_place_q <= kept;
+        pick_due_q <= due;
+      end
+      due_reached_q <= due_reached;
+      pick_sent_q <= pick_sent;
     end
   end
+
+  always @* begin
+    if (rst_n && due_reached && pick_next && !pick_sent_q) begin
+      assert (tvalid);
+    end
+  end
+`endif
 
 endmodule

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # run.sh [NAME ...]   every proof of this folder, or the named ones, two at a time; fails on a proof
-# that fails or does not finish, except a known failure that ends in a counterexample
+# that fails or does not finish, except a known failure that ends in a counterexample. The harnesses
+# under open/ have no proof yet and run only by name (open/als_det_buffer).
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD:-build}
@@ -31,6 +32,7 @@ jobs_max=${FORMAL_JOBS:-2}
 # one proof, its result line in NAME.result
 prove() {
   local name=$1 src=$root/dv/formal/$1.sby engine mode depth scope start status took result
+  mkdir -p "$(dirname "$work/$name")"
   sed -e "s|@ROOT@|$root|g" -e "s|@INC@|$inc|g" "$src" >"$work/$name.sby"
   engine=$(awk '/^\[engines\]/ {getline; print; exit}' "$src")
   mode=$(sed -n 's/^mode //p' "$src")

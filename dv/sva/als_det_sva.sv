@@ -278,3 +278,204 @@ bind als_det als_det_sva u_det_sva (
     .desc_s0    (g_engine[0].u_engine.desc_s0_q),
     .desc_s01   (g_engine[1].u_engine.desc_s0_q)
 );
+
+// read shape, step-buffer reads and progress of the pass, as proved by als_det_buffer and
+// als_det_progress
+module als_det_pass_sva #(
+    parameter int BOUND = 200
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  1:0] step_vld_i,
+    input logic [ 93:0] step_i,
+    input logic [  5:0] pos,
+    input logic         eor_seen,
+    input logic [  9:0] arr_cnt,
+    input logic         det_vld,
+    input logic         sb_even_en,
+    input logic [  7:0] sb_even_addr,
+    input logic         sb_odd_en,
+    input logic [  7:0] sb_odd_addr,
+    input logic [  5:0] rd_en,
+    input logic [ 47:0] rd_addr,
+    input logic [  1:0] acq_start,
+    input logic [  1:0] acq_bwd,
+    input logic [ 19:0] acq_s0,
+    input logic [  1:0] fu_start,
+    input logic [  5:0] fu_slot,
+    input logic [  1:0] bu_start,
+    input logic [  5:0] bu_slot,
+    input logic [159:0] desc_s0
+);
+
+  localparam int SR_SOR = 7;
+  localparam int SR_EOR = 8;
+  localparam int WORDS = 176;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // The first step after reset starts a read, and a read ends with position 31 of the first block after
+  // its end-of-read step that starts no window, so it holds 64 W + 32 steps.
+  logic started;
+  logic tail;
+  logic sor0, sor1, eor0, eor1;
+  logic [5:0] pos0, pos1;
+  logic tail0, tail1, done0, done1, eor_after0;
+
+  always_comb begin
+    sor0 = step_i[SR_SOR];
+    eor0 = step_i[SR_EOR];
+    sor1 = step_i[47+SR_SOR];
+    eor1 = step_i[47+SR_EOR];
+    pos0 = sor0 ? 6'd0 : pos;
+    tail0 = !sor0 && (tail || (pos == 6'd0 && eor_seen));
+    done0 = started && tail && pos == 6'd32;
+    pos1 = sor1 ? 6'd0 : pos0 + 6'd1;
+    eor_after0 = (!sor0 && eor_seen) || eor0;
+    tail1 = !sor1 && (tail0 || (pos0 == 6'd63 && eor_after0));
+    done1 = tail0 && pos0 == 6'd31;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+      tail <= 1'b0;
+    end else if (step_vld_i[0]) begin
+      started <= 1'b1;
+      tail <= step_vld_i[1] ? tail1 : tail0;
+    end
+  end
+
+  a_read_shape0 :
+  assert property (step_vld_i[0] |-> sor0 == (!started || done0) && (!eor0 || sor0 || !eor_seen));
+
+  a_read_shape1 :
+  assert property (step_vld_i[1] |-> sor1 == done1 && (!eor1 || sor1 || !eor_after0));
+
+  // step numbers held in each half of every step-buffer word
+  logic [9:0] tag[2][WORDS];
+  logic [WORDS-1:0] written[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written[0] <= '0;
+      written[1] <= '0;
+    end else begin
+      if (sb_even_en) begin
+        written[0][sb_even_addr] <= 1'b1;
+        tag[0][sb_even_addr] <= arr_cnt[0] ? arr_cnt + 10'd1 : arr_cnt;
+      end
+      if (sb_odd_en) begin
+        written[1][sb_odd_addr] <= 1'b1;
+        tag[1][sb_odd_addr] <= arr_cnt[0] ? arr_cnt : arr_cnt + 10'd1;
+      end
+    end
+  end
+
+  // each reader reads only steps of its current job: the forward warm-up s0 - 32 to s0 - 1, the
+  // backward warm-up s0 + 64 to s0 + 95, and the forward and backward units s0 to s0 + 63
+  logic [9:0] low_q[6];
+  logic [9:0] low[6];
+  logic [6:0] span[6];
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      low[e] = acq_start[e] ? (acq_bwd[e] ? acq_s0[e*10+:10] + 10'd64 : acq_s0[e*10+:10] - 10'd32) : low_q[e];
+      low[2+e] = fu_start[e] ? desc_s0[e*80+fu_slot[e*3+:3]*10+:10] : low_q[2+e];
+      low[4+e] = bu_start[e] ? desc_s0[e*80+bu_slot[e*3+:3]*10+:10] : low_q[4+e];
+      span[e] = 7'd31;
+      span[2+e] = 7'd63;
+      span[4+e] = 7'd63;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < 6; r++) low_q[r] <= '0;
+    end else begin
+      for (int r = 0; r < 6; r++) low_q[r] <= low[r];
+    end
+  end
+
+  for (genvar r = 0; r < 6; r++) begin : g_reader
+    wire [7:0] addr = rd_addr[r*8+:8];
+    a_step_buffer_word :
+    assert property (rd_en[r] |-> addr < 8'(WORDS) && written[0][addr] && written[1][addr] &&
+                     10'(tag[0][addr] - low[r]) <= {3'd0, span[r]} &&
+                     10'(tag[1][addr] - low[r]) <= {3'd0, span[r]});
+  end
+
+  for (genvar c = 0; c < 3; c++) begin : g_copy
+    a_step_buffer_one_reader :
+    assert property (!(rd_en[2*c] && rd_en[2*c+1]));
+  end
+
+  // Every step leaves within BOUND cycles after the last step it waits for has arrived: step 64 w + 95
+  // for a step of window w, and the read's last step for the 32 steps after its last window.
+  typedef struct packed {
+    logic [9:0] need;
+    logic ready;
+    logic [31:0] since;
+  } wait_t;
+
+  wait_t waiting[$];
+  logic [31:0] cycle;
+
+  function automatic logic [9:0] need_of(logic [9:0] num, logic [5:0] place, logic in_tail);
+    return num - {4'd0, place} + (in_tail ? 10'd31 : 10'd95);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting.delete();
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (det_vld) begin
+        for (int l = 0; l < 2; l++) if (waiting.size() > 0) void'(waiting.pop_front());
+      end
+      if (step_vld_i[0]) begin
+        waiting.push_back('{need_of(arr_cnt, pos0, tail0), 1'b0, 0});
+        if (step_vld_i[1]) waiting.push_back('{need_of(arr_cnt + 10'd1, pos1, tail1), 1'b0, 0});
+      end
+      foreach (waiting[i]) begin
+        if (!waiting[i].ready && step_vld_i[0] && (waiting[i].need == arr_cnt ||
+            (step_vld_i[1] && waiting[i].need == arr_cnt + 10'd1))) begin
+          waiting[i].ready = 1'b1;
+          waiting[i].since = cycle;
+        end
+      end
+    end
+  end
+
+  a_pass_progress :
+  assert property (waiting.size() > 0 && waiting[0].ready |-> cycle - waiting[0].since < BOUND);
+
+endmodule
+
+bind als_det als_det_pass_sva u_det_pass_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .step_vld_i  ({step_vld_i[1] && step_vld_i[0], step_vld_i[0]}),
+    .step_i      (step_i),
+    .pos         (pos_q),
+    .eor_seen    (eor_seen_q),
+    .arr_cnt     (arr_cnt_q),
+    .det_vld     (det_vld_q),
+    .sb_even_en  (sb_even_en),
+    .sb_even_addr(sb_even_addr),
+    .sb_odd_en   (sb_odd_en),
+    .sb_odd_addr (sb_word_q),
+    .rd_en       (u_stepbuf.rd_en_i),
+    .rd_addr     (u_stepbuf.rd_addr_i),
+    .acq_start   ({g_engine[1].u_engine.acq_start, g_engine[0].u_engine.acq_start}),
+    .acq_bwd     ({g_engine[1].u_engine.bwd_start, g_engine[0].u_engine.bwd_start}),
+    .acq_s0      ({g_engine[1].u_engine.acq_s0, g_engine[0].u_engine.acq_s0}),
+    .fu_start    ({g_engine[1].u_engine.fu_start, g_engine[0].u_engine.fu_start}),
+    .fu_slot     ({g_engine[1].u_engine.fu_slot, g_engine[0].u_engine.fu_slot}),
+    .bu_start    ({g_engine[1].u_engine.bu_start, g_engine[0].u_engine.bu_start}),
+    .bu_slot     ({g_engine[1].u_engine.bu_slot, g_engine[0].u_engine.bu_slot}),
+    .desc_s0     ({g_engine[1].u_engine.desc_s0_q, g_engine[0].u_engine.desc_s0_q})
+);

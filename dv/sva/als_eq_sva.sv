@@ -23,7 +23,14 @@ module als_eq_sva (
     input logic         cap_s18,
     input logic         upd_vld,
     input logic         upd_bank,
-    input logic [143:0] frozen_acc
+    input logic [143:0] frozen_acc,
+    input logic         cap_s8,
+    input logic [  1:0] cap_slot,
+    input logic         take,
+    input logic [  1:0] take_slot,
+    input logic [  3:0] turn,
+    input logic [  1:0] use_slot,
+    input logic         use_bank
 );
 
   localparam int ITR_DLY = 6;
@@ -102,6 +109,10 @@ module als_eq_sva (
   assert property (eq_rd_o == rd_hist[FRONT_DLY-1] && eq_sor_o == sor_hist[FRONT_DLY-1] &&
                    (!eq_rd_o || eq_bank_o == bank_hist[FRONT_DLY-1]));
 
+  // start of a read at the timing-error stage, as the equivalence proof of its mutant assumes
+  a_te_inputs :
+  assert property (eq_sor_o == (eq_rd_o && !rd_hist[FRONT_DLY]));
+
   a_dec_valid :
   assert property (frm_dec1_vld_i == rd_hist[FRONT_DLY+DEC_DLY-1]);
 
@@ -123,6 +134,43 @@ module als_eq_sva (
 
   a_lms_apb_apart :
   assert property (!(upd_vld && csr_coef_wr_i && csr_coef_addr_i[6] == upd_bank));
+
+  // Each error meets the window of the cycle it was formed for, which no later capture replaces before
+  // the last filter has read it, and the update takes the bank that the filters used for that window.
+  logic [3:0] slot_bank;
+  int slot_age[4];
+  logic last_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_bank <= '0;
+      for (int n = 0; n < 4; n++) slot_age[n] <= 1000;
+    end else begin
+      for (int n = 0; n < 4; n++) begin
+        if (cap_s8 && cap_slot == 2'(n)) begin
+          slot_bank[n] <= itr_bank_i;
+          slot_age[n]  <= 1;
+        end else if (slot_age[n] < 1000) begin
+          slot_age[n] <= slot_age[n] + 1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) if (turn[3]) last_bank <= slot_bank[use_slot];
+
+  a_lms_window :
+  assert property (take |-> slot_age[take_slot] == LMS_DLY - ITR_DLY && frm_lms_bank_i == slot_bank[take_slot] &&
+                   !(cap_s8 && cap_slot == take_slot));
+
+  a_lms_window_kept :
+  assert property (turn[2:0] != 0 |-> !(cap_s8 && cap_slot == use_slot));
+
+  a_lms_window_bank :
+  assert property (turn != 0 |-> use_bank == slot_bank[use_slot]);
+
+  a_lms_update_bank :
+  assert property (upd_vld |-> upd_bank == last_bank);
 
   // frozen taps change only by a register write
   for (genvar n = 0; n < 8; n++) begin : g_frozen
@@ -170,6 +218,13 @@ bind als_eq als_eq_sva u_als_eq_sva (
     .cap_s18(u_lms.cap_s18),
     .upd_vld(eq_upd_vld),
     .upd_bank(eq_upd_bank),
+    .cap_s8(eq_cap_s8),
+    .cap_slot(eq_phase_s8[3:2]),
+    .take(u_lms.take_s18),
+    .take_slot(u_lms.slot_s18),
+    .turn(u_lms.turn_q),
+    .use_slot(u_lms.slot_q),
+    .use_bank(u_lms.bank_q),
     .frozen_acc({
       u_coef.g_acc[90].acc_q,
       u_coef.g_acc[89].acc_q,

@@ -11,7 +11,10 @@ module als_out_stream_props #(
     input logic [ 1:0] tkeep_o,
     input logic        tlast_o,
     input logic        tready_i,
-    input logic        drop_o
+    input logic        drop_o,
+    input logic [11:0] now_i,
+    input logic [11:0] beat_due_i,
+    input logic        direct
 );
 
   default clocking cb @(posedge clk);
@@ -28,6 +31,10 @@ module als_out_stream_props #(
   int held;
   logic prev_kept;
   logic [18:0] expect_word;
+  logic [12:0] due_model[$];
+  logic prev_direct;
+  logic [11:0] prev_due;
+  logic [11:0] now_prev;
 
   always_comb begin
     prev_kept = prev_vld && !drop_o;
@@ -39,6 +46,9 @@ module als_out_stream_props #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model.delete();
+      due_model.delete();
+      prev_direct <= 1'b0;
+      prev_due <= '0;
       prev_vld <= 1'b0;
       prev_beat <= '0;
       prev_first <= 1'b0;
@@ -47,8 +57,14 @@ module als_out_stream_props #(
     end else begin
       if (prev_kept) begin
         model.push_back({2'b00, prev_beat[11:6], 2'b00, prev_beat[5:0], prev_beat[12], 1'b1, prev_beat[13]});
+        due_model.push_back({prev_direct, prev_due});
       end
-      if (tvalid_o && tready_i && held > 0) void'(model.pop_front());
+      if (tvalid_o && tready_i && held > 0) begin
+        void'(model.pop_front());
+        if (due_model.size() > 0) void'(due_model.pop_front());
+      end
+      prev_direct <= direct;
+      prev_due <= beat_due_i;
       prev_vld <= beat_vld_i;
       prev_beat <= beat_i;
       prev_first <= beat_first_i;
@@ -67,6 +83,25 @@ module als_out_stream_props #(
 
   a_buffer_bound :
   assert property (held <= DEPTH + 3);
+
+  // A beat written straight into the buffer with its due time at least the write lead ahead is on the
+  // port from its due time on once every earlier beat has left.
+  always_ff @(posedge clk) now_prev <= now_i;
+
+  a_now_step :
+  assert property (##1 now_i == now_prev + 12'd1);
+
+  logic [11:0] head_wait;
+  logic head_due;
+
+  always_comb begin
+    head_wait = '1;
+    if (due_model.size() > 0) head_wait = now_i - due_model[0][11:0];
+    head_due = due_model.size() > 0 && due_model[0][12] && !head_wait[11];
+  end
+
+  a_due_on_port :
+  assert property (head_due |-> tvalid_o);
 
   // stall hold
   a_stall_hold :
@@ -92,5 +127,8 @@ bind als_out_stream als_out_stream_props #(
     .tkeep_o     (tkeep_o),
     .tlast_o     (tlast_o),
     .tready_i    (tready_i),
-    .drop_o      (drop_o)
+    .drop_o      (drop_o),
+    .now_i       (now_i),
+    .beat_due_i  (beat_due_i),
+    .direct      (accept && !hold_vld_q && !beat_slack[ALS_STAMP_W-1])
 );

@@ -49,6 +49,34 @@ if [ "$engine" = "yosys equiv" ]; then
   exit
 fi
 
+# One sby task per "// task NAME: ENGINE[, depth N][, bmc]" line of the miter, which sees TASK_NAME
+# defined. A task may assume only what an earlier task asserts.
+if [ "$engine" = "sby tasks" ]; then
+  tasks=$(sed -n 's|^// task \([a-z0-9_]*\): .*|\1|p' "$miter")
+  {
+    echo "[tasks]"
+    echo "$tasks"
+    echo "[options]"
+    sed -n -e 's|^// task \([a-z0-9_]*\): .*, bmc.*|\1: mode bmc|p' -e 's|^// task \([a-z0-9_]*\): .*|\1: mode prove|p' "$miter"
+    sed -n 's|^// task \([a-z0-9_]*\): .*depth \([0-9]*\).*|\1: depth \2|p' "$miter"
+    echo "[engines]"
+    sed -n 's|^// task \([a-z0-9_]*\): \([^,]*\).*|\1: \2|p' "$miter"
+    echo "[script]"
+    for task in $tasks; do
+      echo "$task: read_slang -DTASK_$task -I$root/rtl/include gold.v gate.v miter.sv $others --top ${module}_miter"
+    done
+    echo "prep -top ${module}_miter"
+    echo "async2sync"
+    echo "[files]"
+    printf '%s\n' "$dir/gold.v" "$dir/gate.v" "$dir/miter.sv"
+  } >"$dir/proof.sby"
+  cd "$dir"
+  for task in $tasks; do
+    sby -f proof.sby "$task"
+  done
+  exit
+fi
+
 cat >"$dir/proof.sby" <<SBY
 [options]
 mode prove
