@@ -39,7 +39,9 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - Track-2 beats leave at the later of their due time and one cycle after the previous beat. The latency
        rises at most 10 cycles per sector and recovers in the preamble.
      - latency of every beat against the intake cycle of its later bit in ``reads_limit`` and
-       ``reads_limit_neg``, histograms from ``make latency-hist``
+       ``reads_limit_neg``, histograms from ``make latency-hist``; ``a_due_on_port`` in every top-level
+       test (a beat that is not late is on the port from its due time once every earlier beat has left),
+       whose harness of the formal manual did not finish
    * - R3
      - Capture at two steps per cycle into one single-port SRAM lost every other step.
      - serious

@@ -7,8 +7,8 @@ k-induction where a task says so) and runs on the RTL text as shipped, at a redu
 value is replaced for the run. ``make formal`` runs them two at a time and fails on a proof that fails or
 does not finish within 1,200 s, except a proof listed in ``dv/tests/known_failures.txt``. Each property is
 also written as a concurrent assertion in a bound checker under ``dv/sva``, which every top-level test
-runs in Verilator at full size. Every assumption of a harness is likewise asserted there, so the rules
-under which a proof holds are checked wherever the design runs.
+runs in Verilator at full size. The input rules of the LMS, detector and due harnesses are asserted there
+as well, so the rules under which those proofs hold are checked wherever the design runs.
 
 Scoreboard
 ----------
@@ -18,17 +18,6 @@ leaves exactly at its own place among the words that leave. Because the units ne
 this covers every word, so a word lost, duplicated, reordered or read from a stale entry fails the
 proof. The counters of the harness are two bits wider than the capacity needs, so a stale entry from an
 earlier lap never lines up with the chosen place.
-
-Due beats
----------
-
-The output stream is proved against the due rule of the output section of the architecture manual with
-the due time of every beat left free, so the proof holds for any rule that sets the due times. The harness
-picks one beat freely among those written straight into the buffer with their due time at least the
-5-cycle write lead ahead (beats that are not late). From the cycle in which the time count equals that
-due time, the beat must be on the port in every cycle in which all earlier beats have left. The beat
-therefore reaches the port at its due time, or in the cycle after the previous beat left, while the sink
-is ready. The time count advances by one a cycle, as als_out drives it.
 
 LMS bank
 --------
@@ -66,10 +55,6 @@ Proofs
      - order of the kept beats, nothing lost or duplicated, keep and last bits of every beat, tvalid,
        tdata, tkeep and tlast held while tready is low, at most the buffer plus three beats held, a beat
        dropped only with a full buffer or after a held sector end before the next kept first beat
-   * - als_out_due
-     - ``als_out_stream`` with a 4-beat buffer, a time count that advances by one a cycle and free due
-       times, taking the properties of als_out_stream as proved
-     - a beat that is not late is on the port from its due time on once every earlier beat has left
    * - als_csr_bank
      - ``als_csr`` at full size, APB requester holding each access, PENABLE included, to PREADY
      - an APB write accepted, a coefficient write or a change of a target, shift or the first or last
@@ -81,6 +66,9 @@ Proofs
    * - als_eq_lms_coef
      - ``als_eq`` at full size, k-induction at depth 1
      - an accumulator changes only by an APB write to it or by an update of its own bank
+   * - als_eq_lms_reach
+     - the LMS harness in cover mode, bounded at 60 cycles
+     - an update of each bank is reached under the input rules, so the LMS proofs are not vacuous
 
 The harnesses assume what the users of the units guarantee: push lanes filled from lane 0, no push
 beyond the capacity of the banks (als_frm holds at most 512 steps), pops only of valid head words,
@@ -89,24 +77,43 @@ in the harness, until a step of the new bank leaves pass 2 or the read gate is l
 LMS harness takes the interpolator flags six cycles and the errors of als_frm sixteen cycles behind the
 intake flags, with their bank, errors only on captured cycles and at least four cycles apart, as the
 checker of als_eq asserts (``a_itr_rd``, ``a_itr_sor``, ``a_itr_bank``, ``a_lms_group``,
-``a_lms_spacing``, ``a_lms_bank``). The due proof takes a time count that advances by one a cycle
-(``a_now_step``).
+``a_lms_spacing``, ``a_lms_bank``).
 
-Detector pass
--------------
+Open harnesses
+--------------
 
-The step buffer and the progress of a step through a pass of als_det have a harness
-(``dv/formal/als_det_fv.sv``) but no proof. The harness checks that every step of a unit's job has
-arrived and has not been overwritten whenever the unit reads the buffer, that each buffer copy serves one
-reader a cycle, and that every step leaves within a stated number of cycles after the last step it waits
-for has arrived (step ``64 w + 95`` for a step of window ``w``, the read's last step for the 32 steps after
-the last window). Its input rule is the read shape that als_frm delivers: the first step after reset
-starts a read, and a read ends with position 31 of the first block after its end-of-read step that starts
-no window. Neither abc pdr nor a bounded search with abc bmc3 finished on it, because the schedule's
-invariants are counting relations between the arrival count, the window descriptors and the unit indices.
-The same checks run as assertions in every top-level test and in ``test-det`` (``a_read_shape0``,
-``a_read_shape1``, ``a_step_buffer_word``, ``a_step_buffer_one_reader``, ``a_pass_progress`` in the
-detector checker), where the progress bound is 200 cycles.
+Three harnesses under ``dv/formal/open`` have no proof, because neither abc pdr nor a bounded search
+finished on them. ``make formal`` does not run them, and ``dv/formal/run.sh open/NAME`` runs one by
+hand. Their properties run as assertions in ``test-det`` and in every top-level test instead.
+
+``als_det_buffer`` and ``als_det_progress`` drive one pass of als_det at full size with steps that carry
+only their framing flags. The input rule is the read shape that als_frm delivers: the first step after
+reset starts a read, and a read ends with position 31 of the first block after its end-of-read step that
+starts no window, so it holds ``64 W + 32`` steps (``a_read_shape0`` and ``a_read_shape1``). Whenever a
+unit reads the step buffer, every step of its job must have arrived and none may be more than 352 steps
+behind the arrival count (``a_step_buffer_word``). The jobs are the forward warm-up over ``s0 - 32`` to
+``s0 - 1``, the backward warm-up over ``s0 + 64`` to ``s0 + 95``, and the forward and backward units over
+``s0`` to ``s0 + 63``. Each buffer copy serves one reader a cycle (``a_step_buffer_one_reader``). Every
+step must leave the pass within 200 cycles after the last step it waits for has arrived, which is step
+``64 w + 95`` for a step of window ``w`` and the read's last step for the 32 steps after the last window
+(``a_pass_progress``). abc pdr ran 40 minutes on the buffer property without a result, and abc bmc3 did
+not get past a depth of 16 cycles, because the invariants of the window schedule are counting relations
+between the arrival count, the window descriptors and the unit indices. The bound from a step's entry
+into pass 1 to its exit from pass 2 is not proved either. It also depends on the arrival rate at pass 1.
+
+``als_out_due`` proves the output stream against the due rule of the output section of the architecture
+manual with the due time of each beat free, so it holds for any rule that sets the due times. It picks
+one beat freely among those written straight into the buffer with their due time at least the 5-cycle
+write lead ahead (beats that are not late). From the cycle in which the time count equals that due time,
+the beat must be on the port in every cycle in which all earlier beats have left. The beat so reaches the
+port at its due time, or in the cycle after the previous beat left, while the sink is ready
+(``a_due_on_port``). It runs at a 4-beat buffer and a 5-bit time count. The time count advances by one a
+cycle (``a_now_step``), a beat that arrives while the stream holds one is due no earlier than the beat
+before it (``a_due_order``), and a beat arrives at most a quarter of the stamp range before or after its
+due time (``a_due_window``). Without the order rule the proof fails, because a beat whose due time has
+passed by more than half the stamp range while it waits behind a beat due later is taken for an early
+one. That cannot happen in the block, where stamps rise along a track. With the rules, abc pdr did not
+finish.
 
 Mutant equivalence
 ------------------
@@ -122,7 +129,7 @@ Results
 -------
 
 The run times below were measured with ``make formal`` on a shared machine under heavy load, two proofs
-at a time, 307 s in all.
+at a time, 648 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -132,17 +139,26 @@ at a time, 307 s in all.
      - run time
    * - als_frm_align
      - proved
-     - 38 s
+     - 53 s
    * - als_frm_step
      - proved
-     - 199 s
+     - 332 s
    * - als_out_stream
      - proved
-     - 145 s
+     - 250 s
    * - als_csr_bank
-     - proved (21 s when run alone); before the swap waited through both access cycles it failed in 6
-       cycles, because a swap applied in the first access cycle of a write to the free bank let the write
-       land in the bank it had just activated
-     - 162 s for the failing run
+     - proved; before the swap waited through both access cycles it failed in 6 cycles, because a swap
+       applied in the first access cycle of a write to the free bank let the write land in the bank it had
+       just activated
+     - 100 s
+   * - als_eq_lms_window
+     - proved
+     - 352 s
+   * - als_eq_lms_coef
+     - proved
+     - 45 s
+   * - als_eq_lms_reach
+     - both updates reached (6 s when run alone)
+     - not measured in that run
 
 The window of als_nnp has no proof yet.

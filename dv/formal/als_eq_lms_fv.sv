@@ -184,6 +184,12 @@ module als_eq_lms_fv (
   end
 `endif
 
+`ifdef CHECK_reach
+  // the input rules leave an update of either bank reachable
+  always @* if (!init_q && rst_n) cover (dut.eq_upd_vld && dut.eq_upd_bank);
+  always @* if (!init_q && rst_n) cover (dut.eq_upd_vld && !dut.eq_upd_bank);
+`endif
+
 `ifdef CHECK_coef
   // a coefficient changes only by a register write to it or by an update of its own bank
   reg live_q;

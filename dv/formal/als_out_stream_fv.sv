@@ -124,19 +124,28 @@ module als_out_stream_fv #(
       (!stall_q || (tvalid && tdata == stall_data_q && tkeep == stall_keep_q && tlast == stall_last_q)) &&
       (!(drop && prev_vld_q) || prev_held_q >= DEPTH || episode_q);
 
-  // the due task takes these as proved by the stream task
-`ifdef CHECK_due
-  always @* if (rst_n) assume (stream_ok);
-`else
+`ifndef CHECK_due
   always @* if (rst_n) assert (stream_ok);
 `endif
 
 `ifdef CHECK_due
-  // The time count advances by one a cycle, as als_out drives it, which a_now_step asserts in every
-  // top-level test. Due times stay free.
+  `include "als_defs.vh"
+  localparam integer DW = ALS_STAMP_W;
+
+  // The time count advances by one a cycle, as als_out drives it. While the stream holds a beat the next
+  // one is due no earlier than the one before it, as stamps rise along a track, and a beat arrives at most
+  // a quarter of the stamp range before or after its due time. a_now_step, a_due_order and a_due_window
+  // assert these in every top-level test. Due times are otherwise free.
+  localparam [11:0] QUARTER = 12'd1 << (DW - 2);
   reg [11:0] now_prev_q;
+  reg [11:0] due_prev_q;
+  wire [11:0] due_step = due - due_prev_q;
+  wire [11:0] due_ahead = due - now + QUARTER;
   always @(posedge clk) now_prev_q <= now;
+  always @(posedge clk) if (beat_vld) due_prev_q <= due;
   always @* if (!init_q) assume (now == now_prev_q + 12'd1);
+  always @* if (rst_n && beat_vld && busy) assume (due_step < QUARTER);
+  always @* if (rst_n && beat_vld) assume (due_ahead < 2 * QUARTER);
 
   // A beat picked freely among those written straight into the buffer with their due time at least the
   // write lead ahead is on the port from its due time on as soon as every earlier beat has left. It so
@@ -146,9 +155,9 @@ module als_out_stream_fv #(
   reg [11:0] pick_due_q;
   reg due_reached_q;
   reg pick_sent_q;
-  wire pick = pick_free && !picked_q && dut.accept && !dut.hold_vld_q && !dut.beat_slack[11];
+  wire pick = pick_free && !picked_q && dut.accept && !dut.hold_vld_q && !dut.beat_slack[DW-1];
   wire pick_next = picked_q && sent_q == pick_place_q;
-  wire due_reached = due_reached_q || (picked_q && now == pick_due_q);
+  wire due_reached = due_reached_q || (picked_q && now[DW-1:0] == pick_due_q[DW-1:0]);
   wire pick_sent = pick_sent_q || (send && pick_next);
 
   always @(posedge clk or negedge rst_n) begin

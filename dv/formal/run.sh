@@ -20,6 +20,12 @@ sed 's/^localparam integer ALS_OUT_BUF_DEPTH = .*;/localparam integer ALS_OUT_BU
   "$root/rtl/include/als_defs.vh" >"$inc/als_defs.vh"
 grep -q '^localparam integer ALS_OUT_BUF_DEPTH = 4;' "$inc/als_defs.vh" || { echo "formal: no ALS_OUT_BUF_DEPTH"; exit 1; }
 
+# the same with a 5-bit time count for the due proof
+short=$work/inc_short
+mkdir -p "$short"
+sed 's/^localparam integer ALS_STAMP_W = .*;/localparam integer ALS_STAMP_W = 5;/' "$inc/als_defs.vh" >"$short/als_defs.vh"
+grep -q '^localparam integer ALS_STAMP_W = 5;' "$short/als_defs.vh" || { echo "formal: no ALS_STAMP_W"; exit 1; }
+
 names=("$@")
 [ ${#names[@]} -gt 0 ] || names=($(cd "$root/dv/formal" && ls *.sby | sed 's/\.sby$//'))
 
@@ -33,7 +39,7 @@ jobs_max=${FORMAL_JOBS:-2}
 prove() {
   local name=$1 src=$root/dv/formal/$1.sby engine mode depth scope start status took result
   mkdir -p "$(dirname "$work/$name")"
-  sed -e "s|@ROOT@|$root|g" -e "s|@INC@|$inc|g" "$src" >"$work/$name.sby"
+  sed -e "s|@ROOT@|$root|g" -e "s|@INC@|$inc|g" -e "s|@INC_SHORT@|$short|g" "$src" >"$work/$name.sby"
   engine=$(awk '/^\[engines\]/ {getline; print; exit}' "$src")
   mode=$(sed -n 's/^mode //p' "$src")
   depth=$(sed -n 's/^depth //p' "$src")

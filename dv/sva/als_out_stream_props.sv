@@ -14,7 +14,8 @@ module als_out_stream_props #(
     input logic        drop_o,
     input logic [11:0] now_i,
     input logic [11:0] beat_due_i,
-    input logic        direct
+    input logic        direct,
+    input logic        busy_o
 );
 
   default clocking cb @(posedge clk);
@@ -91,6 +92,22 @@ module als_out_stream_props #(
   a_now_step :
   assert property (##1 now_i == now_prev + 12'd1);
 
+  // While a beat is held the next one is due no earlier than the one before it, and every beat arrives
+  // at most a quarter of the stamp range before or after its due time.
+  localparam logic [11:0] QUARTER = 12'd1024;
+  logic [11:0] due_prev;
+  logic [11:0] due_step;
+  logic [11:0] due_ahead;
+  always_ff @(posedge clk) if (beat_vld_i) due_prev <= beat_due_i;
+  assign due_step  = beat_due_i - due_prev;
+  assign due_ahead = beat_due_i - now_i + QUARTER;
+
+  a_due_order :
+  assert property (beat_vld_i && busy_o |-> due_step < QUARTER);
+
+  a_due_window :
+  assert property (beat_vld_i |-> due_ahead < 2 * QUARTER);
+
   logic [11:0] head_wait;
   logic head_due;
 
@@ -130,5 +147,6 @@ bind als_out_stream als_out_stream_props #(
     .drop_o      (drop_o),
     .now_i       (now_i),
     .beat_due_i  (beat_due_i),
-    .direct      (accept && !hold_vld_q && !beat_slack[ALS_STAMP_W-1])
+    .direct      (accept && !hold_vld_q && !beat_slack[ALS_STAMP_W-1]),
+    .busy_o      (busy_o)
 );
