@@ -3,7 +3,8 @@ Formal proofs
 
 The FIFOs, the output streams, the bank ownership and the LMS update path of the block are proved with
 SymbiYosys on harnesses that drive one unit through its own ports. Every proof is unbounded (abc pdr, or
-k-induction where a task says so) and runs on the RTL text as shipped, at a reduced size where a header
+k-induction where the table says so), a cover run shows that the LMS harness reaches its updates, and
+each runs on the RTL text as shipped, at a reduced size where a header
 value is replaced for the run. ``make formal`` runs them two at a time and fails on a proof that fails or
 does not finish within 1,200 s, except a proof listed in ``dv/tests/known_failures.txt``. Each property is
 also written as a concurrent assertion in a bound checker under ``dv/sva``, which every top-level test
@@ -129,7 +130,7 @@ Results
 -------
 
 The run times below were measured with ``make formal`` on a shared machine under heavy load, two proofs
-at a time, 648 s in all.
+at a time, 645 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -139,13 +140,13 @@ at a time, 648 s in all.
      - run time
    * - als_frm_align
      - proved
-     - 53 s
+     - 67 s
    * - als_frm_step
      - proved
-     - 332 s
+     - 269 s
    * - als_out_stream
      - proved
-     - 250 s
+     - 270 s
    * - als_csr_bank
      - proved; before the swap waited through both access cycles it failed in 6 cycles, because a swap
        applied in the first access cycle of a write to the free bank let the write land in the bank it had
@@ -153,12 +154,12 @@ at a time, 648 s in all.
      - 100 s
    * - als_eq_lms_window
      - proved
-     - 352 s
+     - 325 s
    * - als_eq_lms_coef
      - proved
-     - 45 s
+     - 41 s
    * - als_eq_lms_reach
-     - both updates reached (6 s when run alone)
-     - not measured in that run
+     - both updates reached
+     - 9 s
 
 The window of als_nnp has no proof yet.

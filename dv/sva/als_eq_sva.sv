@@ -109,7 +109,7 @@ module als_eq_sva (
   assert property (eq_rd_o == rd_hist[FRONT_DLY-1] && eq_sor_o == sor_hist[FRONT_DLY-1] &&
                    (!eq_rd_o || eq_bank_o == bank_hist[FRONT_DLY-1]));
 
-  // start of a read at the timing-error stage, as the equivalence proof of its mutant assumes
+  // start of a read at the timing-error stage
   a_te_inputs :
   assert property (eq_sor_o == (eq_rd_o && !rd_hist[FRONT_DLY]));
 
