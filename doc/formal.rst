@@ -97,9 +97,10 @@ behind the arrival count (``a_step_buffer_word``). The jobs are the forward warm
 ``s0`` to ``s0 + 63``. Each buffer copy serves one reader a cycle (``a_step_buffer_one_reader``). Every
 step must leave the pass within 200 cycles after the last step it waits for has arrived, which is step
 ``64 w + 95`` for a step of window ``w`` and the read's last step for the 32 steps after the last window
-(``a_pass_progress``). abc pdr ran 40 minutes on the buffer property without a result, and abc bmc3 did
-not get past a depth of 16 cycles, because the invariants of the window schedule are counting relations
-between the arrival count, the window descriptors and the unit indices. The bound from a step's entry
+(``a_pass_progress``). abc pdr ran 40 minutes on the buffer property without a result, and bounded
+searches with abc bmc3 and with smtbmc and bitwuzla reached only 16 and 11 cycles in a few minutes, far
+short of the 176 cycles to the first wrap of the buffer. The invariants of the window schedule are
+counting relations between the arrival count, the window descriptors and the unit indices. The bound from a step's entry
 into pass 1 to its exit from pass 2 is not proved either. It also depends on the arrival rate at pass 1.
 
 ``als_out_due`` proves the output stream against the due rule of the output section of the architecture
