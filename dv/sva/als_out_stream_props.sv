@@ -85,8 +85,7 @@ module als_out_stream_props #(
   a_buffer_bound :
   assert property (held <= DEPTH + 3);
 
-  // A beat written straight into the buffer with its due time at least the write lead ahead is on the
-  // port from its due time on once every earlier beat has left.
+  // time count
   always_ff @(posedge clk) now_prev <= now_i;
 
   a_now_step :
@@ -108,6 +107,8 @@ module als_out_stream_props #(
   a_due_window :
   assert property (beat_vld_i |-> due_ahead < 2 * QUARTER);
 
+  // A beat written straight into the buffer with its due time at least the write lead ahead is on the
+  // port from its due time on once every earlier beat has left.
   logic [11:0] head_wait;
   logic head_due;
 
