@@ -114,8 +114,8 @@ cycle (``a_now_step``), a beat that arrives while the stream holds one is due no
 before it (``a_due_order``), and a beat arrives at most a quarter of the stamp range before or after its
 due time (``a_due_window``). Without the order rule the proof fails, because a beat whose due time has
 passed by more than half the stamp range while it waits behind a beat due later is taken for an early
-one. That cannot happen in the block, where stamps rise along a track. With the rules, abc pdr did not
-finish.
+one. That cannot happen in the block, where stamps rise along a track. With the rules, abc pdr ran 40
+minutes without a result, at this 4-beat buffer and at a 2-beat one.
 
 Mutant equivalence
 ------------------
