@@ -103,8 +103,8 @@ short of the 176 cycles to the first wrap of the buffer. The invariants of the w
 counting relations between the arrival count, the window descriptors and the unit indices. The bound from a step's entry
 into pass 1 to its exit from pass 2 is not proved either. It also depends on the arrival rate at pass 1.
 
-``als_out_due`` proves the output stream against the due rule of the output section of the architecture
-manual with the due time of each beat free, so it holds for any rule that sets the due times. It picks
+``als_out_due`` states the due rule of the output section of the architecture manual for the output
+stream with the due time of each beat free, so a proof would hold for any rule that sets the due times. It picks
 one beat freely among those written straight into the buffer with their due time at least the 5-cycle
 write lead ahead (beats that are not late). From the cycle in which the time count equals that due time,
 the beat must be on the port in every cycle in which all earlier beats have left. The beat so reaches the
