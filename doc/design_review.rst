@@ -99,8 +99,9 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - One circular buffer of 352 steps per pass, replicated three times, each copy serving two readers.
      - ``test-det`` at full arrival and with gaps, with the buffer overwrite assertion and
        ``a_step_buffer_word`` (every step of a unit's job has arrived and is not overwritten when the unit
-       reads the buffer), also in every top-level test. The margin, one cycle at full arrival by design, is not
-       proved, and the harness of the formal manual did not finish.
+       reads the buffer), also in every top-level test. ``test-det`` reports the least margin of any read
+       to the arrival that overwrites its job's oldest step: 6 steps, 3 cycles at full arrival, in every
+       full-arrival test. The margin is not proved, and the harness of the formal manual did not finish.
    * - R9
      - Acquisition through the interpolator, FIR and decisions had a loop delay of about 16 cycles, leaving
        about 15 degrees of phase margin at the gains needed for 400-bit lock.

@@ -100,7 +100,9 @@ step must leave the pass within 200 cycles after the last step it waits for has 
 (``a_pass_progress``). abc pdr ran 40 minutes on the buffer property without a result, and bounded
 searches with abc bmc3 and with smtbmc and bitwuzla reached only 16 and 11 cycles in a few minutes, far
 short of the 176 cycles to the first wrap of the buffer. The invariants of the window schedule are
-counting relations between the arrival count, the window descriptors and the unit indices. The bound from a step's entry
+counting relations between the arrival count, the window descriptors and the unit indices. The detector
+checker prints the least margin of any read to the arrival that overwrites its job's oldest step at the
+end of a run, which is 6 steps (3 cycles) in the full-arrival tests of ``make test-det``. The bound from a step's entry
 into pass 1 to its exit from pass 2 is not proved either. It also depends on the arrival rate at pass 1.
 
 ``als_out_due`` states the due rule of the output section of the architecture manual for the output

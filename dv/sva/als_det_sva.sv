@@ -407,6 +407,23 @@ module als_det_pass_sva #(
                      10'(tag[1][addr] - low[r]) <= {3'd0, span[r]});
   end
 
+  // least margin of any read to the overwrite of its job's oldest step, reported at the end of a run
+  int least_margin = 1000;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      automatic int least = least_margin;
+      for (int r = 0; r < 6; r++) begin
+        if (rd_en[r] && WORDS * 2 - int'(10'(arr_cnt - low[r])) < least) begin
+          least = WORDS * 2 - int'(10'(arr_cnt - low[r]));
+        end
+      end
+      least_margin <= least;
+    end
+  end
+
+  final if (least_margin < 1000) $display("step buffer: least margin %0d steps", least_margin);
+
   for (genvar c = 0; c < 3; c++) begin : g_copy
     a_step_buffer_one_reader :
     assert property (!(rd_en[2*c] && rd_en[2*c+1]));
