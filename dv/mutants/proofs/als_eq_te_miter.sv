@@ -1,6 +1,6 @@
 // engine: sby tasks
 // task flags: abc pdr
-// task prod0: smtbmc yices, depth 2
+// task prod0: smtbmc --unroll bitwuzla, depth 2
 // task prod1: smtbmc --unroll bitwuzla, depth 2, bmc
 // task out: smtbmc --unroll bitwuzla, depth 2
 module als_eq_te_miter (
