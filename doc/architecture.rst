@@ -247,9 +247,8 @@ which the LLR stage needs it, so it is taken from the forward unit's metric regi
 starts in the cycle that forms the LLR of the window's first step, the last one of the backward unit,
 and that LLR bypasses the reorder buffer. The figures of
 the table are those of the units. The step-buffer read, the six branch-metric stages, the LLR stages, the
-parity alignment of the two engines and the output register add 12 cycles to them, so at full arrival a
-step leaves the pass 186 cycles after it enters. Window starts of the other cycle parity cost one cycle
-more (187).
+parity alignment of the two engines and the output register add 12 cycles to them. At full arrival a
+step therefore leaves the pass 186 or 187 cycles after it enters, as the start rule below gives.
 
 The forward unit of window ``w + 2`` writes the forward-metric store while the backward unit of window
 ``w`` reads it, and the backward unit of window ``w + 2`` writes the reorder buffer while window ``w``
@@ -261,6 +260,42 @@ serves the same unit type of both engines. An engine starts a window only when t
 look-ahead have arrived, so arrival gaps delay the output and lose nothing. Every step's record also
 enters a record queue, because the six step-buffer readers are fully busy and the look-ahead steps of the
 last window have no LLR path.
+
+Start rule
+~~~~~~~~~~
+
+Cycles in this section are numbered as the intake cycles, from 0 in the first cycle after reset. A step
+arrives at pass 1 in its issue cycle, and at pass 2 ``ALS_NNP_LAT`` cycles after step ``k + 2`` of its
+read leaves pass 1, or 22 cycles after it leaves pass 1 itself when the read has no step ``k + 2``.
+Windows go to the two engines in turn, across reads. Engine 0 starts its units only on even cycles and
+engine 1 only on odd cycles. Each unit of a window starts in the first cycle of its engine's parity in
+which every condition of its row holds. Both warm-ups take 32 cycles and both units 64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - earliest start
+   * - forward warm-up (not in a read's first window)
+     - one cycle after the window's first step arrives, and the end of the engine's previous backward
+       warm-up
+   * - backward warm-up
+     - one cycle after step 96 of the window (the last of its look-ahead) arrives, the end of the forward
+       warm-up or, in a read's first window, of the engine's previous backward warm-up, and one cycle
+       after the backward unit of the engine's previous window starts
+   * - forward unit
+     - one cycle after step 64 of the window arrives, the end of the forward warm-up, the end of the
+       engine's previous forward unit, and the start of the engine's previous backward unit
+   * - backward unit
+     - 62 cycles after the forward unit starts, the end of the backward warm-up and of the engine's
+       previous backward unit, and 31 cycles (engine 0) or 33 cycles (engine 1) after the backward unit of
+       the previous window starts, 16 cycles more when that window was a read's last
+
+With ``U`` the start of its backward unit, steps ``2p`` and ``2p + 1`` of the window leave the pass in
+cycle ``U + 76 + p`` on engine 0 and ``U + 75 + p`` on engine 1. The 32 look-ahead steps of a read's last
+window continue the count after it with ``p`` from 32 to 47. At full arrival from an even cycle a step
+leaves pass 1 186 cycles after it arrives, and from an odd cycle 187. Every window of either engine
+leaves from an even cycle, so pass 2, 22 cycles behind pass 1, always takes 186.
 
 The ACS loop holds one 12-bit add and a one-hot select. Decisions come from metric differences added to
 precomputed branch-metric differences in carry-save form, in parallel with the sums.
@@ -774,8 +809,7 @@ Latency budget
 The depths are counted from the stamp of a step at full arrival. The depth to the issue of a step (20
 cycles in all) and the two passes were measured in the top-level testbench. The noise predictor takes
 ``ALS_NNP_LAT`` (21 cycles) after the cycle in which step k + 2 arrives, and the output path is fixed by
-als_out. Pass 2 was measured with a predictor of 16 cycles, and its window starts can fall on the other
-parity with the deeper predictor.
+als_out. The passes follow the start rule of the detector, which gives the worst case below.
 
 .. list-table::
    :header-rows: 1
@@ -790,12 +824,12 @@ parity with the deeper predictor.
      - 4
    * - decisions and step forming, with the hold for the sync search
      - 8
-   * - pass 1 (window schedule 174, pipeline 12)
-     - 186
+   * - pass 1 (window schedule 174, pipeline 12), one more when the read's steps issue from an odd cycle
+     - 187
    * - noise predictor, with the wait for step k + 2
      - 22
-   * - pass 2, whose window starts fall on the other cycle parity
-     - 187
+   * - pass 2, whose windows always start from an even cycle
+     - 186
    * - scaling, packing and the output buffer
      - 7
    * - pipeline
@@ -816,8 +850,8 @@ The 320 surplus steps of the read-length limit take 160 cycles, so the limit is 
 spare. A beat whose two bits are a cycle apart turns late once the backlog delays its later bit's step by
 168 cycles, which takes 335 or 336 surplus steps, depending on the lane in which the steps issue. A beat
 whose bits share a stamp turns late at 169 cycles. Both figures hold for the pipeline of 422 cycles. A read
-whose steps take 394 cycles from their issue to the exit of pass 2, one less than the table gives, turns
-late one cycle of backlog later. Which kind a track has depends on the parity of its
+whose steps issue from an even cycle takes 394 cycles from the issue of a step to its exit from pass 2,
+one less than the table gives, and turns late one cycle of backlog later. Which kind a track has depends on the parity of its
 data bit 0, and on track 2 it changes with every track-2 slip.
 
 Track 2 delivers its bits at up to 2.001 per cycle against the one beat of two bits that its port takes

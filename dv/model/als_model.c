@@ -81,6 +81,7 @@ static void model_clear(als_model_t *m)
     als_queue_clear(&m->lms);
     als_frm_reset(m);
     als_det_clear(&m->det);
+    als_det_sched_reset(&m->det);
     als_queue_clear(&m->det.out);
     m->det.spread_max = 0;
     m->det.spread_errors = 0;
@@ -88,6 +89,7 @@ static void model_clear(als_model_t *m)
     m->nn_count = 0;
     m->nn_next = 0;
     als_det_clear(&m->det2);
+    als_det_sched_reset(&m->det2);
     als_queue_clear(&m->det2.out);
     m->det2.spread_max = 0;
     m->det2.spread_errors = 0;

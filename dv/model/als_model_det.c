@@ -228,7 +228,53 @@ static void emit(als_det_t *d, const als_step_t *step, int llr1, int llr2)
     o.llr1 = llr1;
     o.llr2 = llr2;
     o.cycle = step->cycle;
+    o.exit = d->sched.exit_next;
     als_queue_push(&d->out, &o);
+}
+
+/* first cycle from c on in which engine e starts its units, engine 0 on even cycles */
+static int64_t engine_cycle(int64_t c, int e) { return c + ((c ^ e) & 1); }
+
+static int64_t later(int64_t a, int64_t b) { return a > b ? a : b; }
+
+/* Window w of the read starts its units once it and its look-ahead have arrived and its engine is free,
+   on the engine's cycle parity. A step's arrival is counted from the next cycle. Pair p of the window
+   leaves the pass in cycle x + p. */
+static void schedule(als_det_t *d, long w, int last)
+{
+    als_sched_t *sc = &d->sched;
+    const als_step_t *st = &d->steps[w * ALS_WIN];
+    int e = sc->engine;
+    int64_t warm_done = sc->acq_free[e];
+    int64_t bwd;
+    int64_t fwd;
+    int64_t bu;
+    int64_t need;
+
+    /* acquisition unit, forward warm-up then backward warm-up */
+    if (w > 0)
+        warm_done = engine_cycle(later(sc->acq_free[e], st[0].arrive + 1), e) + ALS_WARM;
+    bwd = engine_cycle(later(later(warm_done, st[ALS_WIN + ALS_WARM - 1].arrive + 1), sc->bu_free[e] - 63), e);
+    sc->acq_free[e] = bwd + ALS_WARM;
+
+    /* forward unit */
+    fwd = later(st[ALS_WIN - 1].arrive + 1, sc->fu_free[e]);
+    if (w > 0)
+        fwd = later(fwd, warm_done);
+    fwd = engine_cycle(later(fwd, sc->bu_free[e] - 64), e);
+    sc->fu_free[e] = fwd + ALS_WIN;
+
+    /* backward unit, in window order and spaced so that the drains never overlap */
+    need = (e == 0 ? 31 : 33) + (sc->prev_last ? 16 : 0);
+    bu = later(later(fwd + 62, bwd + ALS_WARM), later(sc->bu_free[e], sc->bu_prev + need));
+    bu = engine_cycle(bu, e);
+    sc->bu_free[e] = bu + ALS_WIN;
+    sc->bu_prev = bu;
+    sc->prev_last = last;
+
+    /* engine 0 drains one cycle later than engine 1 */
+    sc->exit_next = bu + 75 + (e == 0);
+    sc->engine = !e;
 }
 
 static void run_window(als_det_t *d, long w)
@@ -274,13 +320,33 @@ static void run_window(als_det_t *d, long w)
         backward(d, &br, beta, next);
         memcpy(beta, next, sizeof(beta));
     }
-    for (s = 0; s < ALS_WIN; s++)
+    for (s = 0; s < ALS_WIN; s++) {
+        if (s == 0) {
+            int last = 0;
+            for (n = 0; n < ALS_WIN; n++)
+                last |= (int)(d->steps[base + n].lo >> SR_EOR & 1);
+            schedule(d, w, last);
+        }
         emit(d, &d->steps[base + s], llr_store[s][0], llr_store[s][1]);
+        d->sched.exit_next += s & 1;
+    }
+}
+
+void als_det_sched_reset(als_det_t *d)
+{
+    als_sched_t *sc = &d->sched;
+
+    memset(sc, 0, sizeof(*sc));
+    sc->acq_free[0] = sc->acq_free[1] = INT64_MIN / 4;
+    sc->fu_free[0] = sc->fu_free[1] = INT64_MIN / 4;
+    sc->bu_free[0] = sc->bu_free[1] = INT64_MIN / 4;
+    sc->bu_prev = INT64_MIN / 4;
 }
 
 void als_det_init(als_det_t *d)
 {
     memset(d, 0, sizeof(*d));
+    als_det_sched_reset(d);
     d->bm_shift = 4;
     als_queue_init(&d->out, sizeof(als_det_out_t));
 }
@@ -324,8 +390,10 @@ void als_det_close(als_det_t *d)
     long n;
 
     als_det_process(d);
-    for (n = d->next_window * ALS_WIN; n < d->count; n++)
+    for (n = d->next_window * ALS_WIN; n < d->count; n++) {
         emit(d, &d->steps[n], 0, 0);
+        d->sched.exit_next += (n - d->next_window * ALS_WIN) & 1;
+    }
     d->closed = 1;
     d->count = 0;
     d->next_window = 0;

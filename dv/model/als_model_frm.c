@@ -215,14 +215,11 @@ static void track_start(als_track_t *tr)
     memset(tr->hist_kv, 0, sizeof(tr->hist_kv));
 }
 
-/* issue cycles of the steps in pass order, and of the steps held in the step fifo */
+/* issue cycles of the steps held in the step fifo */
 static void fifo_reset(als_model_t *m)
 {
-    if (!m->issue.size) {
-        als_queue_init(&m->issue, sizeof(int64_t));
+    if (!m->held.size)
         als_queue_init(&m->held, sizeof(int64_t));
-    }
-    als_queue_clear(&m->issue);
     als_queue_clear(&m->held);
     m->issue_last = INT64_MIN / 2;
     m->issue_lane = 0;
@@ -233,7 +230,6 @@ static void fifo_reset(als_model_t *m)
 
 void als_frm_fifo_free(als_model_t *m)
 {
-    als_queue_free(&m->issue);
     als_queue_free(&m->held);
 }
 
@@ -300,7 +296,7 @@ static void det_push(als_model_t *m, als_step_t *s)
 
     s->own = m->csr.own[bank];
     s->cross = m->csr.cross[bank];
-    als_queue_push(&m->issue, &issue);
+    s->arrive = issue;
     if (type != ALS_ST_PAD) {
         als_queue_push(&m->held, &issue);
         if (type != ALS_ST_SLIP2) {

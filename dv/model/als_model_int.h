@@ -107,6 +107,7 @@ typedef struct {
     uint32_t own;
     uint32_t cross;
     int64_t cycle;
+    int64_t arrive;
 } als_step_t;
 
 typedef struct {
@@ -117,7 +118,20 @@ typedef struct {
     int llr1;
     int llr2;
     int64_t cycle;
+    int64_t exit;
 } als_det_out_t;
+
+/* window schedule of one pass, kept across reads */
+typedef struct {
+    int engine;
+    int prev_engine;
+    int prev_last;
+    int64_t acq_free[2];
+    int64_t fu_free[2];
+    int64_t bu_free[2];
+    int64_t bu_prev;
+    int64_t exit_next;
+} als_sched_t;
 
 typedef struct {
     als_step_t *steps;
@@ -129,10 +143,12 @@ typedef struct {
     int spread_max;
     long spread_errors;
     long llr_errors;
+    als_sched_t sched;
     als_queue_t out;
 } als_det_t;
 
 void als_det_init(als_det_t *d);
+void als_det_sched_reset(als_det_t *d);
 void als_det_free(als_det_t *d);
 void als_det_clear(als_det_t *d);
 void als_det_push(als_det_t *d, const als_step_t *step);
@@ -457,7 +473,6 @@ typedef struct {
     long spread_errors;
 
     /* step issue and the step fifo */
-    als_queue_t issue;
     als_queue_t held;
     int64_t issue_last;
     int issue_lane;
@@ -468,11 +483,12 @@ typedef struct {
 
 #define ALS_BACK_LAG 13
 
-/* cycles from a step's stamp to its earliest issue, from issue to leaving pass 2 (186 + 22 + 187 at full
-   arrival) and from pass 2 to the port; intake cycle c overruns the step fifo when the steps formed
-   before it and not issued up to c + 14, with its own, exceed 506 */
+/* predictor depth after the move that evaluates a step */
+#define ALS_NNP_LAT 21
+
+/* cycles from a step's stamp to its earliest issue and from pass 2 to the port; intake cycle c overruns
+   the step fifo when the steps formed before it and not issued up to c + 14, with its own, exceed 506 */
 #define ALS_ISSUE_LAT 20
-#define ALS_EXIT_LAT 395
 #define ALS_OUT_LAT 7
 #define ALS_FIFO_ISSUE_LAG 14
 #define ALS_FIFO_LIMIT 506

@@ -164,6 +164,10 @@ static void nnp_release(als_model_t *m, int all)
         s.own = o->own;
         s.cross = o->cross;
         s.cycle = o->cycle;
+        if (m->nn_next + 2 < m->nn_count)
+            s.arrive = m->nn_steps[m->nn_next + 2].exit + ALS_NNP_LAT;
+        else
+            s.arrive = o->exit + 1 + ALS_NNP_LAT;
         m->det2.bm_shift = m->det.bm_shift;
         als_det_push(&m->det2, &s);
         m->nn_next++;
@@ -206,10 +210,7 @@ void als_out_drain(als_model_t *m)
     while (als_queue_pop(&m->det2.out, &o)) {
         step_entry_t e;
         int type = (int)(o.lo & 3);
-        int64_t leave = INT64_MIN / 2;
-
-        if (als_queue_pop(&m->issue, &leave))
-            leave += ALS_EXIT_LAT;
+        int64_t leave = o.exit;
 
         e.lo = o.lo;
         e.hi = o.hi;
