@@ -237,9 +237,9 @@ static int64_t engine_cycle(int64_t c, int e) { return c + ((c ^ e) & 1); }
 
 static int64_t later(int64_t a, int64_t b) { return a > b ? a : b; }
 
-/* Window w of the read starts its units once it and its look-ahead have arrived and its engine is free,
-   on the engine's cycle parity. A step's arrival is counted from the next cycle. Pair p of the window
-   leaves the pass in cycle x + p. */
+/* Window w of the read starts each unit once its steps have arrived and the engine is free, on the
+   engine's parity. An arrival counts from the next cycle. The first pair of the window leaves the pass in
+   exit_next, and each later pair one cycle after the one before. */
 static void schedule(als_det_t *d, long w, int last)
 {
     als_sched_t *sc = &d->sched;
