@@ -9,7 +9,7 @@ VFLAGS := -O2
 VJOBS ?= 0
 export BUILD VERILATOR
 
-.PHONY: all ci lint elab test mutants mutants-ci mutant-proofs clean synth coverage
+.PHONY: all ci lint elab test mutants mutants-ci mutant-proofs clean synth pnr coverage
 
 all: ci
 
@@ -37,6 +37,7 @@ include dv/tb/nnp/nnp.mk
 include dv/tb/csr/csr.mk
 include dv/cov/cov.mk
 include dv/formal/formal.mk
+include dv/tb/gate/gate.mk
 
 test: test-chan test-model test-det test-itr test-top test-nnp test-csr
 
@@ -68,3 +69,19 @@ synth:
 	cd $(SYNTH_WORK) && $(SYNTH_FLOW) synth; status=$$?; \
 	echo "synth run time: $$(( $$(date +%s) - start )) s"; [ $$status -eq 0 ]
 	syn/report.py $(SYNTH_WORK) $(SYNTH_TOP)
+
+# layout of one unit or sub-unit to the routed design at both corners with reset timing, outside ci
+PNR_TOP ?= als_out
+PNR_WORK ?= /tmp/pnr-$(PNR_TOP)
+PNR_CORES ?= 4
+PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL -u BUILD ALS_TIME_RESETS=1 $(MAKE) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk SYNTH_TOP=$(PNR_TOP) NUM_CORES=$(PNR_CORES)
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(PNR_WORK)
+	@start=$$(date +%s); \
+	cd $(PNR_WORK) && $(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1; status=$$?; \
+	echo "pnr run time: $$(( $$(date +%s) - start )) s, log $(PNR_WORK)/flow.log"; \
+	[ $$status -eq 0 ] || { tail -n 20 $(PNR_WORK)/flow.log; exit 1; }
+	syn/pnr_report.py $(PNR_WORK) $(PNR_TOP)

@@ -7,6 +7,8 @@ set input_max 520
 set input_min 50
 set output_max 520
 set output_min 0
+# Ports of a unit top or sub-unit face registers of the neighbouring units, not the SoC, so their
+# maximum delays are a clock-to-output and a short wire (ALS_PORT_MAX) instead of the SoC budget.
 if {[info exists ::env(ALS_PORT_MAX)] && $::env(ALS_PORT_MAX) ne ""} {
   set input_max $::env(ALS_PORT_MAX)
   set output_max $::env(ALS_PORT_MAX)

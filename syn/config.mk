@@ -32,10 +32,18 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 
-# Ports of a unit top face registers of the neighbouring units, not the SoC, so they get the
-# budget of a clock-to-output and a short wire instead of the block's port budget.
+# port budget of a unit top, see the SDC
 ifneq ($(SYNTH_TOP),als_top)
 export ALS_PORT_MAX = 200
+endif
+
+# The first layer of the predictor has 20 inputs against 8 in the others, so it holds the deepest
+# adder tree. The detector's LLR stage carries a 7-bit tag in the engine.
+ifeq ($(SYNTH_TOP),als_nnp_layer)
+export VERILOG_TOP_PARAMS = IN_NUM 20 OUT_NUM 8 TANH 1
+endif
+ifeq ($(SYNTH_TOP),als_det_llr)
+export VERILOG_TOP_PARAMS = TAG_W 7
 endif
 
 # per-unit paths and register counts for syn/report.py
@@ -45,3 +53,6 @@ else
 export ALS_UNITS =
 endif
 export POST_SYNTH_TCL = $(ALS_ROOT)/syn/paths.tcl
+
+# figures of a layout for syn/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(ALS_ROOT)/syn/pnr_checks.tcl
