@@ -215,3 +215,69 @@ either lane hits it.
 The unit checkers add ``c_lms_step`` (an LMS update), ``c_three_samples`` and ``c_one_sample`` (three or
 one track-2 samples in an intake cycle) of the equalizer and ``c_slip2``, ``c_slip1`` and
 ``c_three_samples`` of the timing loop.
+
+Synthesis and layout
+--------------------
+
+The block is synthesized and laid out with the stock OpenROAD flow on ASAP7, from ``syn/config.mk`` and
+``syn/als_top.sdc``. The same configuration takes the whole block or one unit or sub-unit, named by
+``SYNTH_TOP`` in ``make synth`` or by ``PNR_TOP`` in ``make pnr``. Both targets run outside ``ci`` and
+need ``FLOW_HOME``. ``make pnr`` runs the flow to the routed and extracted design in ``PNR_WORK`` on
+``PNR_CORES`` cores (4 unless set) and then reads its reports with ``syn/pnr_report.py``.
+
+The clock period is 1,739 ps. Setup and hold are timed at the slow (WC) and the fast (BC) corner, and a
+layout run also times reset recovery and removal (``ALS_TIME_RESETS``). Before placement the
+synchronized reset reaches every flop unbuffered, so synthesis alone drops those checks. Every port
+carries a minimum and a maximum delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - ports
+     - input max
+     - input min
+     - output max
+     - output min
+   * - block top (SoC side)
+     - 520 ps
+     - 50 ps
+     - 520 ps
+     - 0 ps
+   * - unit or sub-unit top
+     - 200 ps
+     - 50 ps
+     - 200 ps
+     - 0 ps
+
+The ports of a unit or sub-unit face registers of its neighbours, so their maximum delay is a
+clock-to-output and a short wire. Sub-units that are repeated inside a unit are laid out alone where the
+unit is too large for one run. The first layer of the noise predictor is taken with its 20 inputs
+(``IN_NUM``), because it holds the deepest adder tree, and the detector's LLR stage with the 7-bit tag of
+the engine.
+
+``syn/pnr_checks.tcl`` runs in the flow's final report step, after RC extraction, and writes
+``6_signoff.rpt``: cells and area, signal nets and any net without a wire, and the worst setup and hold
+slack at each corner, with the worst recovery and removal slack of the reset pins. ``syn/pnr_report.py``
+prints these figures and fails when a report or a section is missing, when a line cannot be parsed, when
+a net is unrouted, when the router lists a DRC violation or its last iteration counts one, or when any
+slack is negative at either corner.
+
+Netlist tests
+-------------
+
+``make netlist-test NETLIST_UNIT=<unit> NETLIST=<file>`` puts a synthesized netlist in place of the unit's
+RTL in the top-level testbench and runs one top-level test (``NETLIST_TEST``, ``reads`` unless set). The
+netlist defaults to the flow's ``1_2_yosys.v`` under ``NETLIST_WORK``. Yosys reads the cell functions
+from the ASAP7 Liberty files, flattens the netlist and writes it as plain gates and flops for Verilator.
+Bound checkers of the replaced modules, and those of the top that reach into a replaced instance, are
+left out of that build, and the testbench counts that read a replaced unit's cover checker stay at zero.
+The testbench compares the pass-1 steps inside the top, so the target takes a unit and not the whole
+block.
+
+``make netlist-reset`` runs the netlist of the block (``NETLIST_UNIT=als_top``) or of a unit in Icarus
+with the ASAP7 cell models and the RTL of the other units. Every register starts at X, the reset is held for 8 cycles with idle inputs and both streams
+ready, and the control outputs (``t1_tvalid_o``, ``t1_tlast_o``, ``t2_tvalid_o``, ``t2_tlast_o``,
+``pready_o``, ``pslverr_o``, ``kd1_ready_o``, ``kd2_ready_o`` and ``te_valid_o``) must be 0 or 1 at every
+cycle from the second reset cycle to 400 cycles after the release. Either target fails when the netlist
+is missing.

@@ -29,6 +29,8 @@ GATE_DEFINE := ALS_GATES_$(shell echo $(GATE_DIR) | tr a-z A-Z)
 
 gate-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "netlist: FLOW_HOME is not set"; exit 1; }
+	@test "$(NETLIST_UNIT)" != als_top -o "$(filter netlist-test,$(MAKECMDGOALS))" = "" || \
+	  { echo "netlist-test: the testbench reads pass-1 steps inside als_top, give a unit"; exit 1; }
 	@test -f "$(NETLIST)" || { echo "netlist: no netlist $(NETLIST), run make synth SYNTH_TOP=$(NETLIST_UNIT) first"; exit 1; }
 
 # Cell functions come from the Liberty files, so the netlist becomes plain gates and flops that
@@ -63,7 +65,8 @@ $(GATE_BIN): $(GATE_BUILD)/gates.v $(GATE_BUILD)/sva.f $(TOP_TB_SRC) $(TOP_TB_IN
 	  $(GATE_RTL) $(GATE_MACROS) $(GATE_BUILD)/gates.v -f $(GATE_BUILD)/sva.f $(TOP_TB_SRC) \
 	  $(abspath $(TOP_BUILD)/libals_top_model.a) -o Vals_top_tb
 
-# one top-level test with the netlist in place, outside ci
+# One top-level test with the netlist in place, outside ci. The testbench compares the pass-1 steps
+# inside the top, so a netlist of the whole block is taken by netlist-reset only.
 netlist-test: $(GATE_BIN)
 	@line=$$(awk -v t="$(NETLIST_TEST)" '$$1 == t' $(TOP_TESTS)); \
 	if [ -z "$$line" ]; then echo "test $(NETLIST_TEST) is not in $(TOP_TESTS)"; exit 1; fi; \
@@ -75,7 +78,8 @@ netlist-test: $(GATE_BIN)
 	echo "$$result netlist-test $(NETLIST_UNIT) $(NETLIST) test=$$name log=$(GATE_BUILD)/$$name.log"; \
 	[ $$result = PASS ]
 
-# the netlist with the asap7 cell models in icarus, every register starting at x, outside ci
+# The netlist with the asap7 cell models in icarus, every register starting at x, outside ci. A few
+# counters in the rtl are regs driven by instance ports, which icarus takes only as SystemVerilog.
 netlist-reset: gate-netlist dv/tb/gate/als_gate_reset_tb.v
 	@mkdir -p $(GATE_BUILD)
 	iverilog -g2012 -o $(GATE_BUILD)/reset.vvp -s als_gate_reset_tb -I rtl/include \

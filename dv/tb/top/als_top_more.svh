@@ -26,12 +26,17 @@
   // cases reached, seen on the ports or on the bound cover checker's inputs
   always @(posedge clk)
     if (rst_n && !finished) begin
+      // a netlist in place of a unit has no cover checker to read, so these counts stay at zero
+`ifndef ALS_GATES_CSR
       if (dut.u_csr.u_als_csr_cover.swap_wr && dut.u_csr.u_als_csr_cover.swap_pend_q) pending_swap_writes++;
       if (dut.u_csr.u_als_csr_cover.swap_pend_q && dut.u_csr.u_als_csr_cover.drain_q) swaps_waiting++;
       if (dut.u_csr.u_als_csr_cover.swap_pend_q && !dut.u_csr.u_als_csr_cover.drain_q &&
           dut.u_csr.u_als_csr_cover.other_wr && !read_gate_i)
         swaps_held++;
+`endif
+`ifndef ALS_GATES_EQ
       if (dut.u_eq.u_als_eq_cover.upd_vld) lms_updates[dut.u_eq.u_als_eq_cover.upd_bank]++;
+`endif
       if (t1_tvalid_o && t1_tlast_o && !t1_tready_i) tlast_stalls[1]++;
       if (t2_tvalid_o && t2_tlast_o && !t2_tready_i) tlast_stalls[2]++;
     end

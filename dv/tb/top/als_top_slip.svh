@@ -332,7 +332,11 @@
       lock_start_index = 2 * (ticks - chan_origin);
     end
     if (!gate_now) return;
+`ifdef ALS_GATES_ITR
+    $fatal(1, "the loop phase register is not visible in a netlist of als_itr");
+`else
     rtl_tau.push_back(longint'($signed(dut.u_itr.u_nco.tau_q)));
+`endif
     if (dut.itr_lock === 1'b1 && !lock_seen) begin
       lock_seen  = 1;
       lock_cycle = cycle;
