@@ -37,10 +37,14 @@ ifneq ($(SYNTH_TOP),als_top)
 export ALS_PORT_MAX = 200
 endif
 
-# The first layer of the predictor has 20 inputs against 8 in the others, so it holds the deepest
-# adder tree. The detector's LLR stage carries a 7-bit tag in the engine.
+# Sub-units are taken as their widest instance. The first layer of the predictor has 20 inputs
+# against 8 in the others, so it holds the deepest adder tree, and the track-2 FIRs of the equalizer
+# take 8-bit interpolated samples. The detector's LLR stage carries a 7-bit tag in the engine.
 ifeq ($(SYNTH_TOP),als_nnp_layer)
 export VERILOG_TOP_PARAMS = IN_NUM 20 OUT_NUM 8 TANH 1
+endif
+ifeq ($(SYNTH_TOP),als_eq_fir)
+export VERILOG_TOP_PARAMS = SAMPLE_W 8 SHIFT 8
 endif
 ifeq ($(SYNTH_TOP),als_det_llr)
 export VERILOG_TOP_PARAMS = TAG_W 7
