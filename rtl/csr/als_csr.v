@@ -157,14 +157,14 @@ module als_csr (
 
   // status
   reg  [STICKY_W-1:0] sticky_q;
-  reg  [   CNT_W-1:0] sat_cnt1_q;
-  reg  [   CNT_W-1:0] sat_cnt2_q;
-  reg  [   CNT_W-1:0] miss_cnt1_q;
-  reg  [   CNT_W-1:0] miss_cnt2_q;
-  reg  [   CNT_W-1:0] drop_cnt1_q;
-  reg  [   CNT_W-1:0] drop_cnt2_q;
-  reg  [   CNT_W-1:0] end_cnt1_q;
-  reg  [   CNT_W-1:0] end_cnt2_q;
+  wire [   CNT_W-1:0] sat_cnt1_q;
+  wire [   CNT_W-1:0] sat_cnt2_q;
+  wire [   CNT_W-1:0] miss_cnt1_q;
+  wire [   CNT_W-1:0] miss_cnt2_q;
+  wire [   CNT_W-1:0] drop_cnt1_q;
+  wire [   CNT_W-1:0] drop_cnt2_q;
+  wire [   CNT_W-1:0] end_cnt1_q;
+  wire [   CNT_W-1:0] end_cnt2_q;
 
   // apb access phase, one wait state
   reg                 wait_q;
