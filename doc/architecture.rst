@@ -386,6 +386,12 @@ integrator within the pull-in range of the error detectors. With hard-clipped re
 lose most of their slope, and an integrator that could reach 1/32 bit per bit was walked there during
 acquisition and never came back.
 
+The default ACQ_KI of 4 keeps a long first pull-in out of the integrator. A read that starts almost half a
+bit from the channel's phase is pulled that far in its first interval, and with ACQ_KI 5 most of the pull
+went into the integrator. On ``lock_pos`` seed 55 (+5x10^-4, 8,389 units) it stood at -11,456 units at
+preamble bit 80, and tracking then walked the phase 0.13 bit off before it returned at bit 398. With
+ACQ_KI 4 it stands at -5,824 there (``make loop-lock``).
+
 Slips of either sign are at least 64 track-1 bits apart, and no cycle carries two slips. The step pairing
 and the metric spread rely on this. The logic does not enforce the spacing. It depends on the loop
 response and is required only with gains in the usable range given with the LOOP register, clipped

@@ -9,7 +9,7 @@ before they were merged, which gave V1 to V7. The capture SRAM, the known-data t
 gap and the overrun point were reviewed in the same way, which gave C1 to C10, and the bank ownership proof
 found F1. A later code review gave C11, and the review of its fix gave D1 and D2. Reacquisition on every
 preamble and the lock count gave K1 and K2 and their review D5 to D7. The cross-track part of the track-2
-early decisions gave X1, its review D8 to D10, and its lock runs X2. Each row gives the failing case, its
+early decisions gave X1, its review D8 to D10, and its lock runs X2 and X3. Each row gives the failing case, its
 severity, the fix now in the architecture manual, and the test or run that covers it. A test named here as
 planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
@@ -433,5 +433,23 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        496. Removing it from the slicer alone keeps the old lock times but leaves the strong-crosstalk loop
        unlocked.
      - serious
-     - open
-     - ``make lock``
+     - ACQ_KI defaults to 4 (LOOP register, interface manual). The model shows the phases near the wrap
+       as the starts farthest from the loop's start phase of 0.5 bit. The first acquisition interval pulls
+       them almost half a bit, and with ACQ_KI 5 the integrator took most of that pull (-11,936 units at
+       preamble bit 80 of seed 76, where the offset is -8,389, and -11,456 on ``lock_pos`` seed 55, where
+       it is +8,389). Tracking then walked the phase away before it unwound the integrator. With ACQ_KI 4
+       these are -6,048 and -5,824, and seed 76 locks at bit 252 in the model. Shorter intervals alone
+       (ACQ_LEN 40 to 60) gave 378 to 388 bits, and 30 lost lock on seed 74. A bias of the cross-track
+       estimate near the wrap (bin clamp, snapped slip form) was not examined.
+     - ``make lock``, ``make loop-lock``
+   * - X3
+     - Default bank and noise, later sectors of a three-sector read. The acquisition interval of a later
+       preamble can move an already locked loop by more than 0.2 bit, and T2_LOCK falls while tracking
+       pulls it back. With ACQ_KI 5 this happened on ``lock_later_neg`` seed 71 in the RTL. With ACQ_KI 4
+       the model shows it in 3 of 24 three-sector reads on the seeds of ``make lock`` (seeds 61, 77 and 79,
+       110 to 270 bits into a later preamble), none of them in a read that ``make lock`` runs.
+     - moderate
+     - open. LOCK_DOWN 2 removes every fall in those 24 reads of the model, with the same lock times, but
+       it only hides the phase excursion and was not tried on the RTL. A gentler interval on a locked loop
+       must still pull in the half-bit step of ``reacq_pos`` and ``reacq_neg``.
+     - ``make loop-lock``

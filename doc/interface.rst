@@ -288,7 +288,7 @@ write one to set.
      - not reset
      - capture SRAM, step ``i`` at 0x8000 + 8i (bits 31:0) and 0x8004 + 8i (bits 38:32), rules below
 
-LOOP resets to 0x004B295D (ACQ_KP 13, ACQ_KI 5, TRK_KP 9, TRK_KI 2, ACQ_LEN 75) and PREEQ to
+LOOP resets to 0x004B294D (ACQ_KP 13, ACQ_KI 4, TRK_KP 9, TRK_KI 2, ACQ_LEN 75) and PREEQ to
 0x00004000 (P0 0, P1 64, P2 0). The usable gains are ACQ_KP up to 13, ACQ_KI up to 5, TRK_KP up to 10
 and TRK_KI up to 10. Larger gains are accepted and run, but the slips of track 2 are then no longer
 kept 64 bits apart, and the output is not specified. The configuration registers must not change during a read or while its

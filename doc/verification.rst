@@ -43,6 +43,11 @@ stays within 0.1 bit of the channel's true phase) and of every later sector from
 bit, the steady RMS phase error after bit 400, and the falls of T2_LOCK after its first rise, which must
 be zero.
 
+``make loop-lock`` takes the same figures on the bit-exact model alone, over three-sector reads on the
+seeds, offsets and phases of ``make lock``, and fails when one misses its limit. It runs in a few minutes
+and agrees with ``make lock`` within a few bits where the two share a sector. Its falls of T2_LOCK cover
+all three sectors of every read, more than ``make lock`` checks.
+
 Each line of a test list gives the test name and its seed, and the top-level list also a cycle budget.
 A test passes only on its own ``SUMMARY PASS`` line. A failing test that is listed in
 ``dv/tests/known_failures.txt`` is reported as a known failure, and every other failure fails the target.

@@ -40,7 +40,7 @@ void als_csr_reset(als_csr_t *r)
     r->sync[0] = 0x1ACFFC1Du;
     r->sync[1] = 0x1ACFFC1Du;
     r->det = 0x408u;
-    r->loop = 0x004B295Du;
+    r->loop = 0x004B294Du;
     r->preeq = 0x00004000u;
     r->lms = 10;
     r->lock = 0x0C280330u;

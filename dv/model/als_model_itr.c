@@ -237,7 +237,7 @@ typedef struct {
 static void loop_cfg_default(als_loop_cfg_t *cfg)
 {
     cfg->acq_kp = 13;
-    cfg->acq_ki = 5;
+    cfg->acq_ki = 4;
     cfg->trk_kp = 9;
     cfg->trk_ki = 2;
     cfg->acq_len = 75;

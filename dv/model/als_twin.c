@@ -17,7 +17,7 @@
 void als_twin_default(struct als_twin_config *cfg) {
   memset(cfg, 0, sizeof(*cfg));
   cfg->acq_kp = 13;
-  cfg->acq_ki = 5;
+  cfg->acq_ki = 4;
   cfg->trk_kp = 9;
   cfg->trk_ki = 2;
   cfg->acq_len = 75;

@@ -4,7 +4,7 @@ CHAN_CFLAGS := -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Wextra -I$(CHAN_SRC)
 CHAN_LIBS := -lm
 CHAN_MODEL_C := $(wildcard $(CHAN_SRC)/als_model*.c)
 
-.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq lms-alltrans
+.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq loop-lock lms-alltrans
 
 $(CHAN_BUILD):
 	mkdir -p $@
@@ -55,3 +55,7 @@ loop-freq: $(CHAN_BUILD)/run_twin
 # known-data lms over two sectors of 1010 (all_transition_lms's channel) and of random data, at zero noise
 lms-alltrans: $(CHAN_BUILD)/run_twin
 	$(CHAN_BUILD)/run_twin lms dv/tests/cases/bank_default.txt dv/tests/cases/nnp_bank.txt 56:0 56:1
+
+# the figures of make lock on the bit-exact model, three-sector reads on the seeds, offsets and phases of make lock
+loop-lock: $(CHAN_BUILD)/run_twin
+	$(CHAN_BUILD)/run_twin loop-lock dv/tests/cases/bank_default.txt 3 $(LOCK_SEEDS)

@@ -860,6 +860,90 @@ static int run_loop_freq(int argc, char **argv) {
   return 0;
 }
 
+/* The figures of make lock on the bit-exact model, for reads of full sectors with the default noise: the lock
+   time of every sector, the rms phase error from bit 400 to the end of a lock_pos read, and the falls of
+   T2_LOCK after its first rise; fails when any of them misses its limit */
+static int run_loop_lock(int argc, char **argv) {
+  int sectors = atoi(argv[1]), a, s, t;
+  long worst_first = 0, worst_later = 0, worst_drops = 0;
+  double worst_rms = 0;
+  if (sectors < 1) return 2;
+  for (a = 2; a < argc; a++) {
+    int seed = 0, lock_prev = 0, lock_seen = 0;
+    double offset = 0, phase, square = 0;
+    long c, k, n = 0, count = 0, drops = 0, cycles, first_bits = 0, bits[16];
+    struct media_read rd;
+    void *m = als_mdl_create();
+    als_model_t *model = (als_model_t *)m;
+    double *error;
+    char line[256];
+    unsigned where, value;
+    FILE *bank = fopen(argv[0], "r");
+    if (!bank || sscanf(argv[a], "%d:%lf", &seed, &offset) != 2) return 2;
+    phase = lock_phase_of(seed);
+    rd.chan = als_chan_create(seed);
+    als_chan_set(rd.chan, "t2_offset", offset);
+    als_chan_set(rd.chan, "t2_phase", phase);
+    for (s = 0; s <= sectors; s++)
+      for (t = 1; t <= 2; t++) als_chan_write_sector(rd.chan, t, PREAMBLE, SYNC_MARK, SECTOR_BITS, ALS_CHAN_RANDOM);
+    rd.start = READ_LEAD;
+    rd.stop = (media_sector_start(sectors) + 128) & ~1L;
+    cycles = rd.stop / 2 + 400;
+    error = calloc((size_t)cycles, sizeof(double));
+    while (fgets(line, sizeof line, bank))
+      if (line[0] != '#' && sscanf(line, "%x %x", &where, &value) == 2) {
+        als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+        als_mdl_apb_write(m, 0x2000 + (int)where, value);
+      }
+    fclose(bank);
+    als_mdl_apb_write(m, 0x0004, 4);
+    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+    for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+    for (c = 0; c < cycles; c++) {
+      int gate = 2 * c >= rd.start && 2 * c < rd.stop;
+      als_mdl_cycle(m, 1, als_chan_sample(rd.chan, 1, 2 * c), als_chan_sample(rd.chan, 1, 2 * c + 1),
+                    als_chan_sample(rd.chan, 2, 2 * c), als_chan_sample(rd.chan, 2, 2 * c + 1), gate);
+      if (!model->itr.in_read || !gate) continue;
+      k = rd.start + 2 * n;
+      error[n] = wrap((double)model->itr.loop.tau / 16777216.0 - als_chan_true_tau(rd.chan, k));
+      if (model->itr.loop.lock) lock_seen = 1;
+      if (lock_seen && lock_prev && !model->itr.loop.lock) drops++;
+      lock_prev = model->itr.loop.lock;
+      n++;
+    }
+    for (s = 0; s < sectors && s < 16; s++) {
+      double from = s ? als_chan_t2_instant(rd.chan, media_sector_start(s)) : rd.start;
+      double to = als_chan_t2_instant(rd.chan, media_sector_start(s + 1));
+      bits[s] = 0;
+      for (k = 0; k < n; k++) {
+        double index = rd.start + 2.0 * k;
+        if (index >= from && index < to && fabs(error[k]) > LOCK_LIMIT) bits[s] = (long)ceil(index - from) + 2;
+      }
+      if (s == 0) first_bits = bits[0];
+      else if (bits[s] > worst_later) worst_later = bits[s];
+    }
+    for (k = 200; k < (HEADER_BITS + 8000) / 2 && k < n; k++) {
+      square += error[k] * error[k];
+      count++;
+    }
+    if (first_bits > worst_first) worst_first = first_bits;
+    if (count && sqrt(square / count) > worst_rms) worst_rms = sqrt(square / count);
+    if (drops > worst_drops) worst_drops = drops;
+    printf("seed %d offset %+.0e phase %.5f: rms %.4f drops %ld lock bits", seed, offset, phase,
+           count ? sqrt(square / count) : 0.0, drops);
+    for (s = 0; s < sectors && s < 16; s++) printf(" s%d=%ld", s, bits[s]);
+    printf("\n");
+    fflush(stdout);
+    free(error);
+    als_mdl_free(m);
+    als_chan_free(rd.chan);
+  }
+  printf("worst first-sector lock %ld bits, later %ld bits (limit %d), rms %.4f bit (limit %.2f), T2_LOCK falls %ld "
+         "(limit 0)\n",
+         worst_first, worst_later, LOCK_TARGET, worst_rms, RMS_TARGET, worst_drops);
+  return worst_first > LOCK_TARGET || worst_later > LOCK_TARGET || worst_rms > RMS_TARGET || worst_drops > 0;
+}
+
 /* Known-data LMS over two full sectors at zero noise and +2e-4, as all_transition_lms runs it: updates and
    their nonzero tap deltas, counted as the model queues them; pattern 0 is 1010 on both tracks, 1 random */
 static int run_lms(int argc, char **argv) {
@@ -940,6 +1024,7 @@ int main(int argc, char **argv) {
                     "       run_twin media-ber-model nn-bank-file bank-file nn-file sectors seed:snr-db ... |\n"
                     "       run_twin alltrans bank-file nn-bank-file nn-file seed:runs-track[:offset] ... |\n"
                     "       run_twin loop-freq bank-file sectors seed:offset ... |\n"
+                    "       run_twin loop-lock bank-file sectors seed:offset ... |\n"
                     "       run_twin lms bank-file nn-bank-file seed:random ...\n");
     return 2;
   }
@@ -948,6 +1033,7 @@ int main(int argc, char **argv) {
   if (!strcmp(argv[1], "media-ber-model")) return argc < 7 ? 2 : run_media_ber(argc - 3, argv + 3, argv[2]);
   if (!strcmp(argv[1], "alltrans")) return argc < 6 ? 2 : run_alltrans(argc - 2, argv + 2);
   if (!strcmp(argv[1], "loop-freq")) return argc < 5 ? 2 : run_loop_freq(argc - 2, argv + 2);
+  if (!strcmp(argv[1], "loop-lock")) return argc < 5 ? 2 : run_loop_lock(argc - 2, argv + 2);
   if (!strcmp(argv[1], "lms")) return argc < 5 ? 2 : run_lms(argc - 2, argv + 2);
   if (als_twin_load_bank(&cfg, argv[2])) {
     fprintf(stderr, "cannot read bank %s\n", argv[2]);

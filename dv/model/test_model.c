@@ -898,7 +898,7 @@ static void register_test(void)
     int bad = 0;
 
     idle(m, 2);
-    check(als_mdl_apb_read(m, 0x0024, &err) == 0x004B295Du && err == 0, "LOOP reset value");
+    check(als_mdl_apb_read(m, 0x0024, &err) == 0x004B294Du && err == 0, "LOOP reset value");
     check(als_mdl_apb_read(m, 0x0028, &err) == 0x00004000u && err == 0, "PREEQ reset value");
     check(als_mdl_apb_read(m, 0x0014, &err) == 0x12800040u && err == 0, "FRAME reset value");
     check(als_mdl_apb_read(m, 0x0020, &err) == 0x408u && err == 0, "DET reset value");
@@ -906,7 +906,7 @@ static void register_test(void)
     for (i = 1; i < 4; i++) {
         if (als_mdl_apb_read(m, i, &err) != 0x414C5301u || err)
             bad++;
-        if (als_mdl_apb_read(m, 0x0024 + i, &err) != 0x004B295Du || err)
+        if (als_mdl_apb_read(m, 0x0024 + i, &err) != 0x004B294Du || err)
             bad++;
     }
     check(bad == 0, "address bits 1:0 ignored on reads");
