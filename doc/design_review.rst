@@ -438,9 +438,10 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        them almost half a bit, and with ACQ_KI 5 the integrator took most of that pull (-11,936 units at
        preamble bit 80 of seed 76, where the offset is -8,389, and -11,456 on ``lock_pos`` seed 55, where
        it is +8,389). Tracking then walked the phase away before it unwound the integrator. With ACQ_KI 4
-       these are -6,048 and -5,824, and seed 76 locks at bit 252 in the model. Shorter intervals alone
-       (ACQ_LEN 40 to 60) gave 378 to 388 bits, and 30 lost lock on seed 74. A bias of the cross-track
-       estimate near the wrap (bin clamp, snapped slip form) was not examined.
+       these are -6,048 and -5,824 (``make loop-lock``). Seed 76 then locks at bit 254, and the worst of
+       ``make lock`` is 254 bits and 0.0312 bit. Shorter intervals alone (ACQ_LEN 40 to 60) gave 378 to
+       388 bits in the model, and 30 lost lock on seed 74. A bias of the cross-track estimate near the wrap
+       (bin clamp, snapped slip form) was not examined.
      - ``make lock``, ``make loop-lock``
    * - X3
      - Default bank and noise, later sectors of a three-sector read. The acquisition interval of a later
