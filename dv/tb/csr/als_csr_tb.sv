@@ -37,7 +37,8 @@ module als_csr_tb;
   wire              csr_coef_wr;
   wire  [      9:0] csr_coef_wdata;
   wire  [      9:0] csr_open_10         [0:3];
-  wire  [      3:0] csr_open_4          [0:5];
+  wire  [      3:0] csr_open_4          [0:6];
+  wire  [      5:0] csr_open_6          [0:1];
   wire  [      7:0] csr_open_8          [0:1];
   wire  [      2:0] csr_sync_tol;
   wire  [     23:0] csr_preeq;
@@ -78,6 +79,9 @@ module als_csr_tb;
       .csr_acq_len_o   (csr_open_10[0]),
       .csr_preeq_o     (csr_preeq),
       .csr_lock_thr_o  (csr_open_8[0]),
+      .csr_lock_down_o (csr_open_4[6]),
+      .csr_lock_on_o   (csr_open_6[0]),
+      .csr_lock_off_o  (csr_open_6[1]),
       .csr_pre_det_o   (csr_open_10[1]),
       .csr_sync_win_o  (csr_open_10[2]),
       .csr_sync_tol_o  (csr_sync_tol),
