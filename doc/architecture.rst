@@ -498,16 +498,18 @@ when the run began, and slips follow that frequency. The phase error grows by th
 error every bit. A data field of 36,864 bits of 1010 stays within 1/4 bit of the true phase only when
 ``I`` is within 6.8x10^-6 bit per bit (114 units) of the offset as the run begins. Measured at the end of
 every track-2 preamble of three-sector reads on the seeds, offsets and phases of ``make lock``
-(``make loop-freq``), the error is 2.2x10^-4 RMS and 3.8x10^-4 at worst at the first preamble of a read,
-and 6.9x10^-5 RMS and 1.8x10^-4 at worst at the later ones. A long run therefore lets the phase error of the
-coasting loop grow past half a bit, after which the decisions follow the shifted copy of the pattern. The
+(``make loop-freq``), the error is 2.5x10^-4 RMS and 4.3x10^-4 at worst at the first preamble of a read,
+and 2.0x10^-4 RMS and 3.8x10^-4 at worst at the later ones, each taken with an acquisition interval. The
+loop therefore misses that bound by a factor of 30 to 60. The integrator moves by at least one unit per unit
+of tracking error, so no gain setting of the LOOP register meets it, and a finer integrator step is needed.
+A long run lets the phase error of the coasting loop grow past half a bit, after which the decisions follow the shifted copy of the pattern. The
 acquisition interval of the next preamble pulls the loop in again. A run also leaves the lock count
 rising, because its timing errors are zero.
 
 LMS does not adapt on 1010 data at zero noise. With the default MU of 10 an accumulator moves only when
 ``e x`` reaches 512 in magnitude, and on this pattern both the errors and the samples are small. Over the
-9,203 known-data updates of two sectors of 1010 on both tracks at +2x10^-4 every tap delta is zero, while
-two sectors of random data on the same channel give 3,566 nonzero deltas of F12 and 2,448 of F22
+9,211 known-data updates of two sectors of 1010 on both tracks at +2x10^-4 every tap delta is zero, while
+two sectors of random data on the same channel give 3,495 nonzero deltas of F12 and 2,372 of F22
 (``make lms-alltrans``).
 
 Framing and steps (als_frm)

@@ -341,7 +341,12 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        (336 track-2 slips) fails and is a known issue: the model makes 370 track-1 beats late by one
        cycle and the RTL none. In that read the RTL's steps take 394 cycles from issue to the exit of
        pass 2 against the model's 395. A check for beats that leave before the model's departure shows the
-       same disagreement at the onset of late beats in ``read_late`` and ``read_past_limit``.
+       same disagreement at the onset of late beats in ``read_late`` and ``read_past_limit``. The model now
+       times each pass by the window start rule, and those two pass. Since acquisition runs on every
+       preamble, ``read_at_limit`` stops on the slip-spacing assertion before its beat checks, which is open
+       (X3). With the window start rule a step of ``read_over_budget`` takes 394 cycles from issue to the
+       exit of pass 2, one less than the budget assumes, so its 336 slips make no beat late in the model or
+       the RTL, and the test needs a longer read.
    * - C11
      - Track 1 misses the mark of sector ``s`` before any of its known data has arrived, and data bit 0 of
        ``s + 1`` finds no first beat. The RTL kept one skip flag where the model kept a count, so it
@@ -472,12 +477,15 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        preamble can move an already locked loop by more than 0.2 bit, and T2_LOCK falls while tracking
        pulls it back. With ACQ_KI 5 this happened on ``lock_later_neg`` seed 71 in the RTL. With ACQ_KI 4
        the model shows it in 3 of 24 three-sector reads on the seeds of ``make lock`` (seeds 61, 77 and 79,
-       110 to 270 bits into a later preamble), none of them in a read that ``make lock`` runs.
+       110 to 270 bits into a later preamble), none of them in a read that ``make lock`` runs. In the long
+       zero-noise read of ``read_at_limit`` two slips come less than 64 bits apart and the slip-spacing
+       assertion stops the run. The same excursion near the wrap is the likely cause,
+       but it was not analysed.
      - serious
      - open. LOCK_DOWN 2 removes every fall in those 24 reads of the model, with the same lock times, but
        it only hides the phase excursion and was not tried on the RTL. A gentler interval on a locked loop
        must still pull in the half-bit step of ``reacq_pos`` and ``reacq_neg``.
-     - ``make loop-lock``
+     - ``make loop-lock``, ``read_at_limit`` in ``make test-slip``
    * - D3
      - A truncated read at +5x10^-4 whose last five track-1 bits hold a track-2 slip ends with a tail slip2
        step carrying track 2's last received bit. The interface stamped a slip bit with the next track-1

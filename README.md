@@ -31,12 +31,12 @@ header `sw/als_regs.h`.
 | unit | contents |
 |---|---|
 | als_eq | intake with saturation counts, four 12-tap FIRs with 10-bit coefficients in two banks, LMS every fourth cycle with a delay of 16 cycles and two main taps of F11 and F22 held, track-1 Mueller-Muller timing error |
-| als_itr | cubic Farrow interpolators on both readers, one to three track-2 samples per cycle, second-order loop with acquisition (delay 10) and tracking (delay 16) gain sets, integrator held within 2^-9 bit per bit, 16 phase bins, slips with wrap hysteresis |
-| als_frm | one-tap DFE decisions, preamble and sync-mark detection per track, step former that pairs each step with the loop decision of its own bit and a track-2 sample queue, 512-record step FIFO, closing and padding steps, known-data intake, LMS errors, track-2 timing error, first alignment FIFO |
+| als_itr | cubic Farrow interpolators on both readers, one to three track-2 samples per cycle, second-order loop with acquisition (delay 10) and tracking (delay 16) gain sets, an acquisition interval on every track-2 preamble, integrator held within 2^-9 bit per bit, 16 phase bins, slips with wrap hysteresis, lock count with lock and loss thresholds |
+| als_frm | one-tap DFE decisions, with the cross-track part estimated from the track-1 decisions removed before the track-2 slicer and in the track-2 timing error, preamble and sync-mark detection per track, step former that pairs each step with the loop decision of its own bit and a track-2 sample queue, 512-record step FIFO, closing and padding steps, known-data intake with a per-sector discard count, LMS errors, track-2 timing error, first alignment FIFO |
 | als_det | windowed 16-state max-log-MAP with two engines, 64-step windows and 32-step warm-ups, slip steps with two branches per state, 12-bit modulo metrics with a carry-save ACS, 186 cycles from step in to LLR out; instantiated as pass 1 and pass 2 |
 | als_nnp | 20-8-8-8-8-2 perceptron in two fully unrolled lanes (736 multipliers), 8-bit weights and activations, 21-bit accumulators, 32-segment piecewise-linear tanh from a generated table, bank chosen per step, 21 cycles deep |
-| als_out | LLR scaling to 6 bits without zero, per-track packing, fixed latency, 256-beat output buffers, overflow rule with the held tlast beat |
-| als_csr | APB4 slave with partial writes refused, control, status, sticky bits, counters, two banks of FIR coefficients, targets, perceptron weights, biases and shifts, bank swap rule with draining through pass 2, 4,096-step capture SRAM in two single-port 2,048 x 39 macros |
+| als_out | LLR scaling to 6 bits without zero, per-track packing, fixed latency with each beat due at its earlier LLR, 256-beat output buffers, overflow rule with the held tlast beat |
+| als_csr | APB4 slave with partial writes refused, control, status, sticky bits, counters, two banks of FIR coefficients, targets, perceptron weights, biases and shifts, bank swap rule with draining through pass 2, 4,096-step capture SRAM in two single-port 2,048 x 39 macros with the window position of its first step (CAPPOS) |
 
 ## Running
 
@@ -53,13 +53,16 @@ header `sw/als_regs.h`.
 | `make mutants` | every row of the table |
 | `make mutant-proofs` | equivalence proofs of the rows listed in `dv/mutants/equivalent.tsv` |
 | `make coverage` | coverage builds of the top, det, itr and nnp testbenches, every test of their lists, line, branch and cover-point figures of `rtl/` (`doc/verification.rst`) |
-| `make test-slip` | long top-level tests outside `ci`: `reads_limit_gap`, `read_late`, `read_past_limit` (`dv/tests/slip_tests.txt`) |
-| `make lock` | track-2 lock time and steady RMS phase error on 12 seeds at each of +5x10^-4 and -5x10^-4, worst case last (`dv/tests/lock_tests.txt`) |
-| `make latency-hist` | per-beat latency histograms of `reads_limit` and `reads_limit_neg` |
+| `make test-slip` | long top-level tests outside `ci`: `reads_limit_gap`, `read_late`, `read_past_limit`, `read_at_limit`, `read_at_limit_neg`, `read_over_budget` (`dv/tests/slip_tests.txt`) |
+| `make lock` | track-2 lock time and steady RMS phase error on 12 seeds at each of +5x10^-4 and -5x10^-4, lock time of the later sectors of six three-sector reads and falls of T2_LOCK, worst case last (`dv/tests/lock_tests.txt`) |
+| `make latency-hist` | per-LLR latency histograms of `reads_limit` and `reads_limit_neg` and the largest latency per track, failing above 600 |
 | `make ber` | pass-1, pass-2 and twin BER of the RTL at three SNRs over six sectors per track, outside `ci` |
 | `make train-nnp` | perceptron training, which rewrites `dv/tests/cases/nnp_bank.txt` and `nnp_float.txt` |
 | `make synth` | ORFS synthesis on ASAP7 at the slow corner, of the block or of one unit with `SYNTH_TOP`, outside `ci` (needs `FLOW_HOME`) |
+| `make pnr PNR_TOP=<unit>` | layout of one unit or sub-unit by the stock flow to the routed, extracted design at WC and BC with reset timing, read by `syn/pnr_report.py`, outside `ci` (needs `FLOW_HOME`) |
+| `make netlist-test`, `make netlist-reset` | a unit's synthesized netlist in place of its RTL in one top-level test, and a netlist from X in Icarus with every control output checked after reset, outside `ci` |
 | `make twin-loop`, `make twin-ber` | loop and BER figures of the double-precision twin |
+| `make twin-alltrans`, `make loop-freq`, `make lms-alltrans`, `make loop-lock` | the model against the twin on the true phase for 1010 patterns, the loop integrator at every preamble end, LMS updates on 1010 data, the `make lock` figures on the model |
 
 Generated inputs are committed with their generator: `dv/tests/cases/bank_default.txt` (FIR start
 coefficients and 2-D target) from `dv/scripts/fit_targets.py` on channel seeds 1 (fit) and 2 (check),
@@ -80,97 +83,129 @@ bits with the written ones.
 
 | result | figure | make target |
 |---|---|---|
-| top-level tests | 43 tests, 41 pass, 2 known failures (below) | `make test-top` |
+| top-level tests | 53 tests, 49 pass, 4 known failures (below) | `make test-top` |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4, 0 bit errors | `make test-top` (`zero_noise`, `zero_noise_offset`) |
-| slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1, 37 slips of each kind, one in mid-window and one on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
-| reads up to the read-length limit | 16 full sectors in one read, then two one-sector reads, 663,552 bits per track at each offset, 0 bit errors, every written bit delivered once and in order: +5x10^-4 with 335 track-2 slips, -5x10^-4 with 340 track-1 slips, +2x10^-4 with 134 track-2 slips | `make test-top` (`reads_limit`, `reads_limit_neg`, `reads_limit_std`) |
-| latency of every beat, from the intake cycle of its later bit to the port, LATENCY 590 | +5x10^-4: track 1 590 on 331,776 of 331,776 beats; track 2 590 to 600 (611 beats at 600). -5x10^-4: 590 on every beat of both tracks | `make latency-hist` |
-| back-to-back reads at the minimum read-gate gap | six reads of 2,000 data bits with gaps of 51 cycles; two reads of 16 full sectors and one of one sector at +5x10^-4, each after the minimum gap, 608,256 beats per track, 616 track-2 slips, 0 bit errors, no late or overrun bit | `make test-top` (`reads_min_gap`), `make test-slip` (`reads_limit_gap`, 100 s) |
-| a read past the limit | 28 full sectors in one read at +5x10^-4, then one sector: late track-1 beats, the step FIFO overruns in the 27th sector of both tracks, which ends truncated with tlast on the last bit of the overrunning cycle, the rest of the read is dropped and the next read is delivered whole; every beat, tlast, departure cycle, pass-1 step and sticky bit equals the model's | `make test-slip` (`read_past_limit`, `read_late`) |
-| track-2 lock, 24 reads with default noise from random phases, 12 seeds at each of +5x10^-4 and -5x10^-4 | worst lock time 354 bits against 400, worst steady RMS phase error 0.0305 bit against 0.04 | `make lock` |
+| slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1 and y2, 38 track-2 and 37 track-1 slips, 9 of each in mid-window and one on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
+| reads up to the read-length limit | 16 full sectors in one read, then two one-sector reads, 663,552 bits per track at each offset, 0 bit errors, every written bit delivered once and in order: +5x10^-4 with 335 track-2 slips, -5x10^-4 with 340 track-1 slips, +2x10^-4 | `make test-top` (`reads_limit`, `reads_limit_neg`, `reads_limit_std`) |
+| latency of every LLR from its own sample to the port, LATENCY 590 | largest per track: +5x10^-4 590 (track 1) and 600 (track 2), -5x10^-4 590 and 590, over 663,552 LLRs per track each, against the limit of 600 | `make latency-hist` |
+| back-to-back reads at the minimum read-gate gap | six reads of 2,000 data bits with gaps of 51 cycles; two reads of 16 full sectors and one of one sector at +5x10^-4, each after the minimum gap, 0 bit errors, no late or overrun bit | `make test-top` (`reads_min_gap`), `make test-slip` (`reads_limit_gap`) |
+| a read past the limit | 28 full sectors in one read at +5x10^-4, then one sector: late track-1 beats, the step FIFO overruns in the 27th sector of both tracks, which ends truncated with tlast on the last bit of the overrunning cycle, the rest of the read is dropped and the next read is delivered whole; every beat, tlast, departure cycle, pass-1 step and sticky bit equals the model's, which times each pass by the window start rule of the architecture manual | `make test-slip` (`read_past_limit`, `read_late`) |
+| a read at exactly the read-length limit | one read of full sectors and a shorter last one holding exactly 320 track-1 slips at -5x10^-4, then one sector after a 50-cycle gap: 667,387 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, no late or overrun bit, largest LLR latency 590 and 590. The same read with 320 track-2 slips at +5x10^-4 stops on the slip-spacing assertion (known issues) | `make test-slip` (`read_at_limit_neg`, `read_at_limit`) |
+| track-2 lock, 24 reads with default noise from random phases, 12 seeds at each of +5x10^-4 and -5x10^-4, and the later sectors of six three-sector reads | worst lock time 254 bits against 400, worst steady RMS phase error 0.0312 bit against 0.04, later sectors 253 preamble bits against 400, no fall of T2_LOCK after its first rise in any of the 30 reads | `make lock` |
+| reacquisition | three full sectors at zero noise, track 2 delayed by half a bit from bit 16 of the third preamble: the third sector within 0.1 bit of the true phase from preamble bit 243 (+5x10^-4) and 223 (-5x10^-4), 0 bit errors | `make test-top` (`reacq_pos`, `reacq_neg`) |
+| lock loss | a half-bit track-2 step at bit 300 of the second preamble with default noise: T2_LOCK falls 86 and 85 bits after the step at +5x10^-4 and -5x10^-4, LOCKLOSS set at the next mark | `make test-top` (`lock_loss_pos`, `lock_loss_neg`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
-| bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank and a refused write to the draining bank | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`) |
-| capture SRAM | 4,096 steps with slip steps captured at +5x10^-4 and read back against the model; a capture armed in mid-sector and carried over a short read; at the csr level every word of 12 captures on plain arrays and on the macro models | `make test-top` (`capture_slip`, `capture_rearm`), `make test-csr` |
+| long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: the runs track and the random sector have 0 bit errors in both passes and every port LLR has the sign of its pass-2 LLR; the twin on the true phase decides every 1010 bit right over the whole read, and in the detector's windows loses only relative phases 0.40 to 0.60 | `make test-top` (`long_runs_t1`, `long_runs_t2`, known failures below), `make twin-alltrans` |
+| loop integrator at preamble ends, the `make lock` seeds in three-sector reads | error against the offset: first preamble RMS 2.5x10^-4, worst 4.3x10^-4; later preambles RMS 2.0x10^-4, worst 3.8x10^-4 bit per bit, against the 6.8x10^-6 that a 1010 data field needs to coast | `make loop-freq` |
+| bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`) |
+| capture SRAM | 4,096 steps with slip steps captured at +5x10^-4 and read back against the model, CAPPOS against the model, and pass 1 repeated from the records and CAPPOS equal to the model's pass-1 LLRs on 3,968 steps; on 1010 data windows moved by 32 steps change 3,228 of them; a capture armed in mid-sector and carried over a short read; at the csr level every word of 12 captures on plain arrays and on the macro models | `make test-top` (`capture_slip`, `capture_rearm`, `capture_1010`), `make test-csr` |
 | sticky bits, counters and APB errors | every STICKY bit set by its event and cleared alone by W1C, counters saturating at 65,535 and cleared alone, every PSLVERR case | `make test-top` (`regs`, `sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`) |
 | reset | reset in mid-sector, outputs low through the reset and its synchronizer, a write held through the reset has no effect, the first access after the release completes, the next sector bit-exact | `make test-top` (`reset_sector`, `reset_traffic`) |
-| known data | underruns on either track, a missed sync mark, a read aborted 8 bits before a sector's end and the sector retried with every known bit valid and right | `make test-top` (`kd_underrun`, `kd_underrun_t1`, `lms_kd_miss`, `kd_retry`) |
-| noise cancellation, pass-2 over pass-1 errors | track 1: 598/1,350 (0.443), 322/1,024 (0.314), 244/901 (0.271); track 2: 1,143/1,770 (0.646), 721/1,432 (0.503), 516/1,252 (0.412) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
-| fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 598/605 (-1.2%), 322/348 (-7.5%), 244/244 (0.0%); track 2: 1,143/1,131 (+1.1%), 721/712 (+1.3%), 516/537 (-3.9%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` (64 s once built) |
-| noise predictor | 19 of 19 own tests, 43,456 steps bit-exact, 21 cycles from the window move to the output | `make test-nnp` |
-| detector pass | 12 of 12 own tests, 186 cycles from step in to LLR out at full arrival | `make test-det` |
-| timing loop | 252,000 intake cycles, 0 mismatches with the model, and `acq_max_gain` alone (gains above the usable range) 24,000 cycles, 0 mismatches | `make test-itr` |
-| reference model self-test | 1,607 checks, 0 failures | `make test-model` |
-| formal proofs, unbounded (abc pdr) at reduced sizes | alignment FIFO, step FIFO, output stream and bank ownership proved (`doc/formal.rst`) | `make formal` |
-| coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,199 of 1,213 (98.8%), branches 797 of 802 (99.4%), against 90%; 54 of 56 cover points hit, 2 listed as known misses | `make coverage` |
-| mutants, deliberate test bugs applied to copies | 34 rows: 24 killed, 7 proved equivalent (M17, M18, M21, M23, M30, M33, M35), 2 waived with reasons (M4, M27), 1 open survivor (M22) | `make mutants-ci`, `make mutant-proofs` |
-| synthesis of als_nnp alone | 451,227 cells, 56,027 um2, worst setup slack +530.8 ps at the slow corner before placement (ports of a unit top at 200 ps), 54 min; before the adder trees were split 431,580 cells and -2.0 ps | `make synth SYNTH_TOP=als_nnp` |
+| known data | underruns on either track, a missed sync mark, a read aborted 8 bits before a sector's end and the sector retried with every known bit valid and right, a sector counted while a missed sector's first beat is still to come, and the count cleared at a read's end | `make test-top` (`kd_underrun`, `kd_underrun_t1`, `lms_kd_miss`, `kd_retry`, `kd_miss_pending`, `kd_count_reset`) |
+| noise cancellation, pass-2 over pass-1 errors | track 1: 589/1,358 (0.434), 326/1,022 (0.319), 240/893 (0.269); track 2: 1,174/1,779 (0.660), 720/1,398 (0.515), 501/1,254 (0.400) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
+| fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 589/600 (-1.8%), 326/348 (-6.3%), 240/243 (-1.2%); track 2: 1,174/1,118 (+5.0%), 720/683 (+5.4%), 501/528 (-5.1%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` |
+| noise predictor | 19 of 19 own tests, 21 cycles from the window move to the output | `make test-nnp` |
+| detector pass | 12 of 12 own tests, 186 or 187 cycles from step in to LLR out at full arrival, by the window start rule of the architecture manual | `make test-det` |
+| timing loop | 324,000 intake cycles, 0 mismatches with the model, and `acq_max_gain` alone (gains above the usable range), 0 mismatches | `make test-itr` |
+| reference model self-test | 1,693 checks, 0 failures | `make test-model` |
+| formal proofs at reduced sizes | alignment FIFO, step FIFO, output stream, bank ownership, LMS window bank and LMS coefficient bank proved unbounded (abc pdr, k-induction), LMS updates of both banks reached (cover, depth 60), 7 of 7 (`doc/formal.rst`) | `make formal` |
+| coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,320 of 1,334 (99.0%), branches 862 of 868 (99.3%), against 90%; 59 of 61 cover points hit, 2 listed as known misses | `make coverage` |
+| mutants, deliberate test bugs applied to copies | 32 rows: 23 killed, 6 proved equivalent (M18, M21, M22, M23, M33, M35), 2 waived with reasons (M4, M27), 1 open survivor (M30); M16 and M17 left the table with their lines | `make mutants-ci`, `make mutant-proofs` |
+| synthesis of units alone (ports of a unit top at 200 ps), slow corner before placement, on the RTL before the loop, cross-track, due-rule, capture and known-data changes listed above, except where said | als_out 76,894 cells +510.3 ps, als_out_stream 39,736 +697.7 ps, als_itr 32,819 +209.0 ps, als_frm 66,473 +477.5 ps, als_csr 43,881 +796.6 ps, als_eq 112,338 +267.5 ps, als_eq_fir at 8 bits 15,616 +546.0 ps, als_det_unit 97,602 +334.8 ps, als_det_llr 20,114 +575.6 ps, als_nnp 451,227 +530.8 ps; als_frm with the cross-track term 82,335 cells +58.6 ps | `make synth SYNTH_TOP=<unit>` |
 | synthesis of the full block with both passes and the noise predictor, before the capture SRAM and the split of the predictor's adder trees | 1,918,299 cells, 254,341 um2, worst setup slack +73.7 ps at the slow corner before placement, no negative slack; worst per unit: u_nnp +73.7 ps (product to adder-tree register), u_det2 +82.2 ps and u_det1 +87.2 ps (branch metric to ACS), u_eq +90.9 ps (LMS update), u_itr +109.8 ps (phase register), u_out +115.8 ps, u_frm +270.4 ps; 3 h 41 min on one core, 13.2 GB peak memory | `make synth` |
-| full `.ci/run` on a clean clone with an empty HOME | passes in 16 min 16 s on 8 cores: lint, test, elab, formal (4 of 4 proved), 34 mutant rows (24 killed, 7 proved equivalent, 2 waived, 1 known survivor) and coverage | `.ci/run` |
+| layout of als_out sub-units, WC and BC with reset timing, before the due-rule change of als_out_pack | als_out_scale (one of four, 800 cells): setup +576.0 / +1,106.8 ps, hold +32.8 / +39.7 ps; als_out_pack (one of two, 522 cells): setup +1,112.3 / +1,346.0 ps, hold +6.2 / +25.7 ps, recovery +1,440.4 / +1,498.7 ps, removal +21.8 / +33.3 ps; every net routed, 0 router DRC violations | `make pnr PNR_TOP=als_out_scale`, `make pnr PNR_TOP=als_out_pack` |
+| unit netlists in the top level, on the RTL before the changes listed above | the synthesized netlist of als_out (`zero_noise`), als_itr (`reads`), als_frm (`reads`) and als_csr (`regs`), each in place of its RTL, pass | `make netlist-test` |
+| unit netlists from X, on the same RTL | als_out, als_itr, als_frm, als_csr and als_eq netlists in Icarus with the RTL of the other units, every register from X: the nine control outputs known from the second reset cycle to 400 cycles after the release | `make netlist-reset` |
+| full `.ci/run` on a clean clone with an empty HOME | on the final design but for the mutant tables: lint, test (53 top-level tests, 49 pass, 4 known failures), elab, formal (7 of 7 proved) and coverage passed, and mutants-ci failed on two rows whose lines had gone or moved (M16, M32). After the table fix, `make mutants-ci` alone on a clean clone passed (32 rows, 23 killed). The run took 38 min 48 s on 8 cores shared with a synthesis, a layout and the long tests, so it says nothing of the 30-minute aim | `.ci/run` |
 
 The lock tests read the loop's phase register once per cycle, check that it equals the model's phase, and
 compare it with the channel's true relative phase. Lock time is the first bit of the read from which the
 phase error stays within 0.1 bit to the end of the read, and the steady window runs from bit 400 of the
-read to its end. Each read holds a 512-bit preamble, the sync mark and 8,000 data bits.
+read to its end. Each read holds a 512-bit preamble, the sync mark and 8,000 data bits. The later sectors
+of `lock_later_pos` and `lock_later_neg` are timed from their own preamble's first bit.
 
 The BER tests use the media-noise channel (jitter 0.10, AR 0.5, +2x10^-4) on evaluation seeds 41, 42 and
 43. The perceptron was trained on seeds 1001 to 1005 and its choices were made on seed 1006 (`make
 train-nnp`). The double-precision twin runs the trained bank's own weights with exact tanh and unrounded
 arithmetic, so the accuracy figure measures the fixed-point datapath and not the quantization of a
-separately trained float network.
+separately trained float network. The twin runs its loop with the default gains and acquires at the start
+of a read only.
 
 ## Known issues
 
-- `all_transition` (two sectors of 1010 data at +2x10^-4, zero noise): track 1 is decided without
-  errors, but track 2 decides 28,401 of 73,728 bits wrong in pass 2, in the model as in the RTL. The test
-  expects every bit right, which the architecture manual rules out for this pattern (section Data without
-  timing information): the ADCs see a 1010 track-2 pattern only through its cosine component, which
-  vanishes near a relative phase of half a bit, and the timing error is exactly zero for it, so the loop
-  coasts. A loop that has coasted to a phase error near half a bit does not reliably relock on the next
-  preamble in tracking mode. A test of what is specified (track 1 exact, every track-2 bit delivered once,
-  the loop holding) has not been written.
-- `all_transition_lms`: with known-data LMS on 1010 data at zero noise no coefficient adapts, in the model
-  as in the RTL, so the test's check that LMS changed a coefficient fails. T2_LOCK stays set and the
-  coefficients equal the model's. Why the LMS errors stay zero with the refitted target was not analysed.
-- Design review C5: the capture records hold no read step number, so firmware cannot place the detector's
-  windows and warm-ups as pass 1 did.
-- Design review C9: a beat is due at its later bit's stamp plus LATENCY, so the earlier LLR of a beat leaves
-  LATENCY + 1 cycles after its own sample, and a track-2 LLR up to LATENCY + 11 (601 at the default 590).
-- Design review C10: the long reads of the tests hold about 300 track-2 slips, below the limit of 320, so
-  a read at exactly the limit followed by the 210-cycle gap has not been run.
-- T2_LOCK flickers with the default noise and LOCK_THR of 48: in the `make lock` reads it falls 37 to 52
-  times per read, so the sticky lock-loss bit at the sync mark can be set by chance on a noisy channel.
-- Cross taps into y2 of half the own main tap make the track-2 loop lose lock at -5x10^-4, so the
-  strong-crosstalk tests use half the main tap into y1 and 12/29 into y2.
-- The usable loop gains of the interface manual come from the gains the passing tests use, not from a
-  sweep.
-- Known data: the RTL drops a sector's beats with one skip bit where the model keeps a count, so if a sync
-  miss is still being cleared when the next sector's data bit 0 finds no first beat, the RTL drops one
-  first beat and the model two. No test reaches this. The testbench's known-data driver drops its beats
-  only at the gate fall of a planned read, not after the forced-gate bursts of `sat_counts` and `sat_deep`.
-- Synthesis: the full-design figures come from `make synth` on the design as it stood before the
-  capture SRAM, the per-read known data and the split of the predictor's adder trees; the block has not
-  been synthesized again since. The
-  noise predictor was timed on its own, where the ports of a unit top get 200 ps instead of the block's
-  520 ps; with 520 ps its worst paths from weight and shift ports would lose about 320 ps of their margin.
-  als_det and als_eq were timed only in the earlier run. The APB address path into the capture macros, no
-  placement, no hold, no fast corner and no reset timing have been run.
-- The latency budget of 422 cycles (architecture manual) comes from stage depths measured with a probe
-  outside the make targets, and pass 2's depth was not measured again after the predictor got deeper.
-  `reads_limit` shows every beat on time at the limit with the default LATENCY, and `read_late` shows
-  every late beat at the model's departure cycle, 402 cycles after its step's issue.
+- `all_transition` (two sectors of 1010 on both tracks at +2x10^-4, zero noise): track 2 decides 33,872 of
+  73,728 bits wrong in pass 2, in the model as in the RTL, while the double-precision twin on the true
+  phase decides every one of them right over the whole read (`make twin-alltrans`). Two design faults
+  cause it. The detector's 32-step warm-ups from zero metrics cannot tell 1010 from 0101 near half a bit
+  of relative phase with the default track-2 target (31, 27), so whole windows come out inverted between
+  0.40 and 0.60 bit even on the true phase. The coasting loop's integrator is 30 to 60 times further off
+  the offset than a 1010 data field allows (`make loop-freq`), so its phase error widens that band and
+  then passes half a bit. Neither is fixed: the first needs longer or carried warm-ups or a target with a
+  larger f0 - f1, the second a finer integrator step.
+- `long_runs_t1`: the same two faults make 39,667 (pass 1) and 32,082 (pass 2) track-2 bits of the 1010
+  read wrong that the twin decides right. `long_runs_t2`: one track-2 bit of the runs track is wrong in
+  pass 2 that the twin decides right; pass 1 and T2_LOCK hold.
+- `all_transition_lms` expects LMS to change a coefficient, which the LMS arithmetic of the architecture
+  manual rules out for 1010 at zero noise: all 9,211 known-data updates have zero deltas, because `e x`
+  stays below the dead band of 512 at MU 10 (`make lms-alltrans`).
+- `read_at_limit` (`make test-slip`, +5x10^-4, zero noise): the timing loop's slip-spacing assertion fails
+  late in the read, because two slips come less than 64 bits apart, which the step pairing and the metric
+  spread rely on. The read passed with the new due rule before the acquisition on every preamble and the
+  cross-track term were merged (0 bit errors, every beat on time, largest LLR latency 590 and 600). The
+  likely cause is an acquisition interval on a locked loop near the wrap (design review X3), but it was
+  not analysed, so a read of exactly 320 track-2 slips is not shown on this design.
+- `read_over_budget` (`make test-slip`): with 336 track-2 slips neither the model nor the RTL makes a beat
+  late. At this read's issue parity a step takes 394 cycles from issue to the exit of pass 2, one less
+  than the latency budget assumes, so 336 is not yet past the limit and the test needs a longer read. The
+  late rule itself is shown against the model by `read_late` and `read_past_limit`.
+- Design review X3: on the default channel the acquisition interval of a later preamble can move a locked
+  loop by more than 0.2 bit, and T2_LOCK falls in 3 of 24 three-sector reads of the model (`make
+  loop-lock`, seeds 61, 77 and 79, none of them a `make lock` read), so `make loop-lock` fails.
+- Reacquisition from exactly half a bit of phase error with default noise took more than 400 bits in 3 of
+  32 model runs (404, 476 and 878), where both error detectors give about zero mean error.
+- The lock count cannot see a reader whose samples stick at a constant, because the tracking error is then
+  about zero. The loss tests use a phase step instead.
+- Design review rows with planned tests not yet written: D3 (`tail_slip_trunc`, a truncated read with a
+  track-2 slip among its last five track-1 bits), D5 (`acq_after_miss`) and D6 (`acq_len_lock`).
+- The track-1 slicer has no cross-track term, because it would need track-2 decisions of the same or the
+  next cycle. With the strong-crosstalk bank and default noise its early decisions were wrong on about 4%
+  of bits in a twin probe outside the make targets.
+- The twin's float perceptron turns most 1010 track-2 bits wrong in pass 2, so it is no pass-2 reference
+  for that pattern, and the twin acquires at the start of a read only.
+- Known data: a count of 15 first beats to discard holds until the read ends. No test reaches that limit,
+  which only the framing checker's assertions cover. The testbench's known-data driver drops its beats
+  only at the gate fall of a planned read, not after the forced-gate bursts of `sat_counts` and
+  `sat_deep`.
+- On random data the detector's warm-ups converge, so the window position (CAPPOS) changes no pass-1 LLR
+  there. Only 1010 data (`capture_1010`, `make test-model`) shows that CAPPOS is used.
+- The usable loop gains of the interface manual come from the gains the passing tests use and the model
+  runs of `make loop-lock`, not from a sweep.
+- Mutants: M30 survives `sat_counts` and its equivalence proof, which held before the cross-track part
+  entered the tracking error, ran 15 minutes without a result on the changed module, so it is an open
+  survivor (`dv/mutants/open.tsv`). The waivers of M4 and M27 rest on unproved reasoning, because their
+  miters were not written. M35 is proved at layer level at a reduced size.
+- Formal: the detector's step buffer, the progress of a step through a pass and the due rule of the output
+  stream have harnesses (`dv/formal/open`) on which neither pdr nor a bounded search finished, so they are
+  checked only by assertions in `test-det` and every top-level test. The least step-buffer margin seen is
+  6 steps at full arrival. The bound from pass 1 to pass 2, the LMS bank still being in use when an update
+  lands, and the predictor's window have no proof.
 - Coverage: `step_fifo_high_water` and `step_fifo_overrun` are reached only by the long tests of `make
-  test-slip`, which `make coverage` does not run, and are listed as known misses. Not covered: the clamp
-  arms of the timing-error words in als_eq_te, als_frm_ted and als_itr_ted, a warm-up start from idle in
-  als_det_engine, the track-2 queue clamp in als_frm_form, one branch each in als_frm and als_frm_step,
-  and one spill case in als_out_pack (`dv/cov/cov_report.py --list-missed`).
-- `swap_meet` holds a swap with a bank-0 write in the cycle the read gate falls, so the hold is seen only
-  by the bound cover checker and the proof, not at the ports; a write in the gap between both tracks'
-  data fields within a read is not tested.
-- Mutant M22 survives with neither a test nor a proof (`dv/mutants/open.tsv`, reported as a known
-  survivor), the waivers of M4 and M27 rest on unproved reasoning, and M35 is proved at layer level at a
-  reduced size, with the use of data only under its valid flag taken from reading the code.
-- Formal: no proof that LMS updates only a bank in use (a bound assertion checks it in the top-level
-  tests), and none for the detector's step buffer, the predictor's window or the progress of a due beat.
+  test-slip`, which `make coverage` does not run, and are listed as known misses (`dv/cov/cov_report.py
+  --list-missed` lists the lines and branches not covered).
 - `reset_traffic` spaces its reads 1,600 cycles apart, because reloading a bank with the perceptron after
   a reset takes about 1,400 cycles of APB writes.
-- Not done: layout.
+- Synthesis: the full-block figures come from `make synth` on an earlier design, before the capture SRAM,
+  the per-read known data, the split of the predictor's adder trees and every change listed above. A new
+  run of the block as it stood before those changes was started and had not left ABC mapping after 3 h 30
+  min on a shared machine, so it has no figures. The APB address path into the capture macros, placement,
+  hold, the fast corner and reset timing of the whole block have not been run. The unit figures time the
+  ports of a unit top at 200 ps instead of the block's 520 ps.
+- Layout: only als_out_scale and als_out_pack have been laid out. A layout of als_itr (32,819 cells) was
+  started but did not complete, so it has no figures. Not laid out: als_csr (43,881 cells) and
+  als_out_stream (39,736), to be laid out whole; als_det_llr (20,114), als_frm_lms and als_eq_fir
+  (15,616); als_det_unit (97,602), which needs a reduced size; and als_nnp_layer, not synthesized alone.
+  The runs of als_det_llr, als_frm_lms and als_eq_fir were stopped when shared memory fell under 2 GB.
+  `make netlist-test` takes a unit only, because the testbench compares pass-1 steps inside the top, and
+  the whole-block netlist has not been run in `make netlist-reset`.
+- Release 1.0 has not been made: not every target was run again on the final design (`make synth` of the
+  block and `make pnr` of every unit), and the known issues above are open.
