@@ -302,24 +302,29 @@ static void media_read_open(struct media_read *rd, int seed, double snr_db, int 
 static int64_t *integrator_trace;
 static long integrator_cycles;
 
+/* register pairs of a bank file written into bank 1, -1 when the file cannot be opened */
+static int load_bank_file(void *m, const char *path) {
+  char line[256];
+  unsigned offset, value;
+  FILE *f = fopen(path, "r");
+  if (!f) return -1;
+  while (fgets(line, sizeof line, f))
+    if (line[0] != '#' && sscanf(line, "%x %x", &offset, &value) == 2) {
+      als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+      als_mdl_apb_write(m, 0x2000 + (int)offset, value);
+    }
+  fclose(f);
+  return 0;
+}
+
 /* the bit-exact model over one read, bank file written into bank 1 and swapped in */
 static void *model_read(struct media_read *rd, const char *bank_path, const char *nn_path, unsigned frame) {
   void *m = als_mdl_create();
   const char *paths[2] = {bank_path, nn_path};
-  char line[256];
   long c, cycles = rd->stop / 2 + 400;
   int p;
-  for (p = 0; p < 2; p++) {
-    FILE *f = paths[p] && paths[p][0] ? fopen(paths[p], "r") : NULL;
-    unsigned offset, value;
-    if (!f) continue;
-    while (fgets(line, sizeof line, f))
-      if (line[0] != '#' && sscanf(line, "%x %x", &offset, &value) == 2) {
-        als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
-        als_mdl_apb_write(m, 0x2000 + (int)offset, value);
-      }
-    fclose(f);
-  }
+  for (p = 0; p < 2; p++)
+    if (paths[p] && paths[p][0]) load_bank_file(m, paths[p]);
   als_mdl_apb_write(m, 0x0004, 4);
   als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
   if (frame) als_mdl_apb_write(m, 0x0014, frame);
@@ -956,7 +961,6 @@ static int run_lms(int argc, char **argv) {
     void *m = als_mdl_create();
     als_model_t *model = (als_model_t *)m;
     const char *paths[2] = {argv[0], argv[1]};
-    char line[256];
     if (sscanf(argv[a], "%d:%d", &seed, &random) != 2) return 2;
     rd.chan = als_chan_create(seed);
     als_chan_set(rd.chan, "noiseless", 1.0);
@@ -967,17 +971,8 @@ static int run_lms(int argc, char **argv) {
                               random ? ALS_CHAN_RANDOM : ALS_CHAN_ALL_TRANSITION);
     rd.start = READ_LEAD;
     rd.stop = (media_sector_start(2) + 128) & ~1L;
-    for (i = 0; i < 2; i++) {
-      FILE *f = fopen(paths[i], "r");
-      unsigned offset, value;
-      if (!f) return 2;
-      while (fgets(line, sizeof line, f))
-        if (line[0] != '#' && sscanf(line, "%x %x", &offset, &value) == 2) {
-          als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
-          als_mdl_apb_write(m, 0x2000 + (int)offset, value);
-        }
-      fclose(f);
-    }
+    for (i = 0; i < 2; i++)
+      if (load_bank_file(m, paths[i]) != 0) return 2;
     als_mdl_apb_write(m, 0x0004, 4);
     als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
     als_mdl_apb_write(m, 0x0004, 3);
