@@ -129,6 +129,13 @@ multiplier operands equal only under a condition does not finish. A first task p
 under their conditions with abc pdr, and each product and the outputs follow in later tasks that assume
 only what an earlier task proved. The M22 proof of ``als_eq_te`` is built this way.
 
+The M30 proof of ``als_frm_ted`` is built the same way. The mutant resets the old track-2 samples at s2
+to all ones, and that value only meets new-sample weights that are zero, because the weights leave
+reset in the same cycle. A single k-induction on the whole miter ran 15 minutes without a result on
+the module with the cross-track part, whose samples are 10 bits wide instead of 8. Split into five
+tasks, it is proved in 5 min 52 s, of which the new-sample products take 138 s and the old-sample
+products 198 s.
+
 Results
 -------
 

@@ -110,7 +110,7 @@ bits with the written ones.
 | reference model self-test | 1,693 checks, 0 failures | `make test-model` |
 | formal proofs at reduced sizes | alignment FIFO, step FIFO, output stream, bank ownership, LMS window bank and LMS coefficient bank proved unbounded (abc pdr, k-induction), LMS updates of both banks reached (cover, depth 60), 7 of 7 (`doc/formal.rst`) | `make formal` |
 | coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,320 of 1,334 (99.0%), branches 862 of 868 (99.3%), against 90%; 59 of 61 cover points hit, 2 listed as known misses | `make coverage` |
-| mutants, deliberate test bugs applied to copies | 32 rows: 23 killed, 6 proved equivalent (M18, M21, M22, M23, M33, M35), 2 waived with reasons (M4, M27), 1 open survivor (M30); M16 and M17 left the table with their lines | `make mutants-ci`, `make mutant-proofs` |
+| mutants, deliberate test bugs applied to copies | 32 rows: 23 killed, 7 proved equivalent (M18, M21, M22, M23, M30, M33, M35), 2 waived with reasons (M4, M27); M16 and M17 left the table with their lines | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of units alone (ports of a unit top at 200 ps), slow corner before placement, on the RTL before the loop, cross-track, due-rule, capture and known-data changes listed above, except where said | als_out 76,894 cells +510.3 ps, als_out_stream 39,736 +697.7 ps, als_itr 32,819 +209.0 ps, als_frm 66,473 +477.5 ps, als_csr 43,881 +796.6 ps, als_eq 112,338 +267.5 ps, als_eq_fir at 8 bits 15,616 +546.0 ps, als_det_unit 97,602 +334.8 ps, als_det_llr 20,114 +575.6 ps, als_nnp 451,227 +530.8 ps; als_frm with the cross-track term 82,335 cells +58.6 ps | `make synth SYNTH_TOP=<unit>` |
 | synthesis of the full block with both passes and the noise predictor, before the capture SRAM and the split of the predictor's adder trees | 1,918,299 cells, 254,341 um2, worst setup slack +73.7 ps at the slow corner before placement, no negative slack; worst per unit: u_nnp +73.7 ps (product to adder-tree register), u_det2 +82.2 ps and u_det1 +87.2 ps (branch metric to ACS), u_eq +90.9 ps (LMS update), u_itr +109.8 ps (phase register), u_out +115.8 ps, u_frm +270.4 ps; 3 h 41 min on one core, 13.2 GB peak memory | `make synth` |
 | layout of als_out sub-units, WC and BC with reset timing, before the due-rule change of als_out_pack | als_out_scale (one of four, 800 cells): setup +576.0 / +1,106.8 ps, hold +32.8 / +39.7 ps; als_out_pack (one of two, 522 cells): setup +1,112.3 / +1,346.0 ps, hold +6.2 / +25.7 ps, recovery +1,440.4 / +1,498.7 ps, removal +21.8 / +33.3 ps; every net routed, 0 router DRC violations | `make pnr PNR_TOP=als_out_scale`, `make pnr PNR_TOP=als_out_pack` |
@@ -180,10 +180,8 @@ of a read only.
   there. Only 1010 data (`capture_1010`, `make test-model`) shows that CAPPOS is used.
 - The usable loop gains of the interface manual come from the gains the passing tests use and the model
   runs of `make loop-lock`, not from a sweep.
-- Mutants: M30 survives `sat_counts` and its equivalence proof, which held before the cross-track part
-  entered the tracking error, ran 15 minutes without a result on the changed module, so it is an open
-  survivor (`dv/mutants/open.tsv`). The waivers of M4 and M27 rest on unproved reasoning, because their
-  miters were not written. M35 is proved at layer level at a reduced size.
+- Mutants: the waivers of M4 and M27 rest on unproved reasoning, because their miters were not written.
+  M35 is proved at layer level at a reduced size.
 - Formal: the detector's step buffer, the progress of a step through a pass and the due rule of the output
   stream have harnesses (`dv/formal/open`) on which neither pdr nor a bounded search finished, so they are
   checked only by assertions in `test-det` and every top-level test. The least step-buffer margin seen is
