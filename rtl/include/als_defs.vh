@@ -56,6 +56,7 @@ localparam integer ALS_LOOP_DLY_ACQ = 10;
 localparam integer ALS_LOOP_DLY_TRK = 16;
 localparam integer ALS_LOOP_ACQ_START = 6;
 localparam integer ALS_LOOP_W_MAX = (1 << (ALS_TAU_FRAC - 2)) - 1;
+localparam integer ALS_SLIP_GAP = 64;
 
 // fixed pipeline offsets
 localparam integer ALS_INTAKE_LAT = 2;
