@@ -1,9 +1,9 @@
 Formal proofs
 =============
 
-The FIFOs, the output streams, the bank ownership and the LMS update path of the block are proved with
-SymbiYosys on harnesses that drive one unit through its own ports. Every proof is unbounded (abc pdr, or
-k-induction where the table says so), a cover run shows that the LMS harness reaches its updates, and
+The FIFOs, the output streams, the bank ownership, the LMS update path and the slip spacing of the timing
+loop are proved with SymbiYosys on harnesses that drive one unit through its own ports. Every proof is unbounded (abc pdr, or
+k-induction where the table says so), cover runs show that the LMS harness reaches its updates and the NCO harness its slips and clamps, and
 each runs on the RTL text as shipped, at a reduced size where a header
 value is replaced for the run. ``make formal`` runs them two at a time and fails on a proof that fails or
 does not finish within 1,200 s, except a proof listed in ``dv/tests/known_failures.txt``. Each property is
@@ -34,6 +34,22 @@ its own bank, so LMS never changes the other bank.
 That the bank of the samples is still active or draining when the update lands, and so never free for
 firmware, also needs the drain rule of als_csr and the depth of the pipeline. That part is checked by the
 assertion ``a_lms_bank_in_use`` in every top-level test and has no proof.
+
+Slip spacing
+------------
+
+The harness drives als_itr_nco at full size with a free loop word within ``W_MAX``, free read and
+start-of-read flags and a reset at any time. It counts the track-1 bits of read cycles from the last slip,
+restarting at each start of a read, and checks every decision of the NCO against that count: a slip on
+either lane at least ``ALS_SLIP_GAP`` bits after the one before, at most one slip a cycle, no decision
+outside a read, a sample count that matches the kinds and the picks of the normal samples. Every sample
+must lie between 1 and ``1 - w`` bits after the one before it, in its own cycle and across cycles of a
+read, with ``w`` the word of the earlier sample's cycle, so no track-2 bit is skipped or sampled twice,
+guard and clamp included. ``tau`` must stay within -3/8 and 11/8 - 2^-24. The proof is by k-induction at
+depth 3, with two further assertions that make it inductive: the guard count equals what the bit count
+implies, and the position of the next read cycle's first sample, ``-tau``, keeps the sample step from the
+last sample. A cover task shows that slips exactly 64 bits after the previous one, on either lane, and a
+guard held at both bounds of the range are reached within 48 cycles.
 
 Proofs
 ------
@@ -70,6 +86,14 @@ Proofs
    * - als_eq_lms_reach
      - the LMS harness in cover mode, bounded at 60 cycles
      - an update of each bank is reached under the input rules, so the LMS proofs are not vacuous
+   * - als_itr_nco
+     - ``als_itr_nco`` at full size, free loop word, read flags and reset, k-induction at depth 3
+     - slips of either sign at least 64 track-1 bits apart, one slip a cycle at most, sample count and
+       picks of every decision, each sample 1 to ``1 - w`` bits after the one before, ``tau`` within
+       its range
+   * - als_itr_nco_reach
+     - the NCO harness in cover mode, bounded at 48 cycles
+     - a slip exactly 64 bits after the last on each lane and a guard held at each bound are reached
 
 The harnesses assume what the users of the units guarantee: push lanes filled from lane 0, no push
 beyond the capacity of the banks (als_frm holds at most 512 steps), pops only of valid head words,
@@ -133,7 +157,8 @@ Results
 -------
 
 The run times below were measured with ``make formal`` on a shared machine under heavy load, two proofs
-at a time, 645 s in all.
+at a time, 645 s in all. The two NCO tasks were timed on their own with ``dv/formal/run.sh``, which
+``make formal`` calls, two at a time.
 
 .. list-table::
    :header-rows: 1
@@ -164,5 +189,11 @@ at a time, 645 s in all.
    * - als_eq_lms_reach
      - both updates reached
      - 9 s
+   * - als_itr_nco
+     - proved
+     - 73 s
+   * - als_itr_nco_reach
+     - all four covers reached, in 5 to 37 cycles
+     - 29 s
 
 The window of als_nnp has no proof yet.
