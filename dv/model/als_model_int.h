@@ -164,6 +164,7 @@ int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state,
 #define ALS_ACQ_STARTS 32
 #define ALS_LOOP_ACQ_START 6
 #define ALS_LOCK_MAX 63
+#define ALS_SLIP_GAP 64
 
 typedef struct {
     int acq_kp;
@@ -192,6 +193,7 @@ typedef struct {
     int64_t word;
     int64_t c0;
     int in_read;
+    int guard;
     int lock;
     int lock_count;
     int64_t acq_start[ALS_ACQ_STARTS];

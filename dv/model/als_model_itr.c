@@ -9,6 +9,8 @@
 #define TAU_SLIP1 (-(TAU_ONE >> 3))
 #define W_MAX ((TAU_ONE >> 2) - 1)
 #define I_MAX ((TAU_ONE >> 9) - 1)
+#define TAU_LO (-3 * (TAU_ONE >> 3))
+#define TAU_HI (11 * (TAU_ONE >> 3) - 1)
 
 int als_farrow(int xm1, int x0, int xp1, int xp2, int mu)
 {
@@ -108,16 +110,30 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
         int64_t k = 2 * (c - l->c0) + lane;
         int64_t bin;
 
+        /* no slip within the guard after a slip, so tau is clamped there instead of wrapping */
+        if (l->guard > 0) {
+            slots->tau_bit[lane] = l->tau;
+            slots->pos[slots->n++] = k * TAU_ONE - l->tau;
+            bin = als_asr(l->tau, 20);
+            slots->bin[lane] = (int)(bin < 0 ? 0 : (bin > 15 ? 15 : bin));
+            l->tau += w;
+            l->tau = l->tau > TAU_HI ? TAU_HI : (l->tau < TAU_LO ? TAU_LO : l->tau);
+            l->guard--;
+            continue;
+        }
+
         if (l->tau >= TAU_SLIP2) {
             slots->pos[slots->n++] = k * TAU_ONE - l->tau;
             l->tau = l->tau - TAU_ONE + w;
             slots->kind[lane] = 1;
+            l->guard = ALS_SLIP_GAP - 1;
         }
         slots->tau_bit[lane] = l->tau;
         if (l->tau < TAU_SLIP1) {
             slots->kind[lane] = 2;
             slots->bin[lane] = 0;
             l->tau += TAU_ONE;
+            l->guard = ALS_SLIP_GAP - 1;
         } else {
             slots->pos[slots->n++] = k * TAU_ONE - l->tau;
             bin = als_asr(l->tau, 20);

@@ -5,6 +5,7 @@
 
 #include "als_chan.h"
 #include "als_model.h"
+#include "als_model_int.h"
 
 #define PREAMBLE 512
 #define SYNC_MARK 0x1ACFFC1Du
@@ -457,6 +458,190 @@ static void farrow_test(void)
     }
     printf("farrow: worst deviation %.3f half-samples, %ld outside the rounding bound\n", worst, worst_violation);
     check(worst_violation == 0, "farrow within its rounding bound");
+}
+
+#define TAU_UNIT 16777216
+#define TAU_LO (-3 * TAU_UNIT / 8)
+#define TAU_HI (11 * TAU_UNIT / 8 - 1)
+
+static unsigned rand24(unsigned *seed)
+{
+    *seed = *seed * 1103515245u + 12345u;
+    return *seed >> 8;
+}
+
+typedef struct {
+    long slips;
+    long close;
+    long doubles;
+    long outside;
+    long clamped;
+    long gap_min;
+    long last;
+} slip_tally_t;
+
+static void tally_tau(slip_tally_t *t, int64_t tau)
+{
+    if (tau < TAU_LO || tau > TAU_HI)
+        t->outside++;
+    if (tau == TAU_LO || tau == TAU_HI)
+        t->clamped++;
+}
+
+static void tally_slip(slip_tally_t *t, long k, int kind)
+{
+    if (!kind)
+        return;
+    t->slips++;
+    if (t->last >= 0 && k - t->last < ALS_SLIP_GAP)
+        t->close++;
+    if (t->last >= 0 && (t->gap_min < 0 || k - t->last < t->gap_min))
+        t->gap_min = k - t->last;
+    t->last = k;
+}
+
+/* error of a drive segment: random, held at either end of the 11-bit range, or alternating */
+static int drive_error(unsigned *seed, int mode, long c)
+{
+    switch (mode) {
+    case 0:
+        return (int)(rand24(seed) & 2047u) - 1024;
+    case 1:
+        return 1023;
+    case 2:
+        return -1024;
+    default:
+        return c & 1 ? 1023 : -1024;
+    }
+}
+
+/* the loop alone with every gain at 15 and free errors of both kinds, reads and acquisition starts */
+static void slip_guard_words_test(void)
+{
+    als_loop_cfg_t cfg;
+    als_loop_t loop;
+    als_loop_slots_t slots;
+    slip_tally_t t = {0, 0, 0, 0, 0, -1, -1};
+    unsigned seed = 2024;
+    long c = 0;
+    long counts = 0;
+    int read;
+    char what[256];
+
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.acq_kp = 15;
+    cfg.acq_ki = 15;
+    cfg.trk_kp = 15;
+    cfg.trk_ki = 15;
+    cfg.lock_thr = 48;
+    cfg.lock_down = 3;
+    cfg.lock_on = 40;
+    cfg.lock_off = 12;
+    for (read = 0; read < 200; read++) {
+        long cycles = 1 + (long)(rand24(&seed) % 12000u);
+        long c0 = c;
+        long segment = 0;
+        int mode = 0;
+
+        cfg.acq_len = (int)(rand24(&seed) % 1024u);
+        als_loop_start(&loop, c);
+        t.last = -1;
+        for (; c < c0 + cycles; c++) {
+            int lane;
+            if (--segment <= 0) {
+                segment = 1 + (long)(rand24(&seed) % 400u);
+                mode = (int)(rand24(&seed) & 3u);
+            }
+            if (rand24(&seed) % 1500u == 0)
+                als_loop_acq_start(&loop, c + ALS_LOOP_ACQ_START);
+            als_loop_post(&loop, &cfg, c + ALS_LOOP_DLY_ACQ, drive_error(&seed, mode, c), 1);
+            als_loop_post(&loop, &cfg, c + ALS_LOOP_DLY_TRK, drive_error(&seed, mode, c), 0);
+            als_loop_cycle(&loop, &cfg, c, &slots);
+            for (lane = 0; lane < 2; lane++) {
+                tally_slip(&t, 2 * (c - c0) + lane, slots.kind[lane]);
+                tally_tau(&t, slots.tau_bit[lane]);
+            }
+            tally_tau(&t, loop.tau);
+            if (slots.kind[0] && slots.kind[1])
+                t.doubles++;
+            if (slots.n != 2 + (slots.kind[0] == 1) + (slots.kind[1] == 1) - (slots.kind[0] == 2) -
+                              (slots.kind[1] == 2))
+                counts++;
+        }
+    }
+    snprintf(what, sizeof(what),
+             "free loop words: %ld cycles, %ld slips, %ld closer than %d bits, least gap %ld, %ld cycles with two, "
+             "%ld phases outside, %ld at a clamp, %ld sample counts wrong",
+             c, t.slips, t.close, ALS_SLIP_GAP, t.gap_min, t.doubles, t.outside, t.clamped, counts);
+    printf("%s\n", what);
+    check(t.slips > 10000 && t.clamped > 0 && t.close == 0 && t.doubles == 0 && t.outside == 0 && counts == 0 &&
+              t.gap_min == ALS_SLIP_GAP,
+          what);
+}
+
+/* the loop unit at the largest gains on a near-full-scale tone, with free tracking errors and framing starts */
+static void slip_guard_tone_test(void)
+{
+    void *h = als_mdl_itr_create();
+    slip_tally_t t = {0, 0, 0, 0, 0, -1, -1};
+    unsigned seed = 77;
+    long c;
+    long c0 = 0;
+    long bits = 0;
+    int prev_rd = 0;
+    int rd = 0;
+    long left = 0;
+    char what[256];
+
+    als_mdl_itr_config(h, 15, 15, 15, 15, 1023, 0x00004000u, 0x0C280330u);
+    for (c = 0; c < 1500000; c++) {
+        int kind;
+        int bin;
+        int n;
+        int r1[3];
+        int r2[3];
+        int lock;
+        int x[2];
+        int lane;
+        int64_t tau;
+
+        if (--left <= 0) {
+            rd = !rd;
+            left = rd ? 2000 + (long)(rand24(&seed) % 60000u) : 1 + (long)(rand24(&seed) % 40u);
+        }
+        for (lane = 0; lane < 2; lane++) {
+            double v = 70.0 * sin(M_PI / 2 * (2 * c + lane) + 0.3);
+            x[lane] = v > 63 ? 63 : (v < -64 ? -64 : (int)lrint(v));
+        }
+        als_mdl_itr_cycle(h, rd, x[0] & 127, x[1] & 127, x[0] & 127, x[1] & 127,
+                          (int)(rand24(&seed) & 2047u), (int)(rand24(&seed) & 1u), &kind, &bin, &n, r1, r2, &lock);
+        if (rd && rand24(&seed) % 3000u == 0)
+            als_mdl_itr_pre2(h);
+        tau = als_mdl_itr_tau(h);
+        if (rd)
+            tally_tau(&t, tau);
+
+        /* outputs of the previous cycle */
+        if (prev_rd) {
+            if (c - 1 == c0)
+                t.last = -1;
+            for (lane = 0; lane < 2; lane++)
+                tally_slip(&t, 2 * (c - 1 - c0) + lane, (kind >> (2 * lane)) & 3);
+            if ((kind & 3) && (kind >> 2))
+                t.doubles++;
+            bits += 2;
+        }
+        if (rd && !prev_rd)
+            c0 = c;
+        prev_rd = rd;
+    }
+    snprintf(what, sizeof(what),
+             "tone at the largest gains: %ld bits, %ld slips, %ld closer than %d bits, least gap %ld, %ld cycles "
+             "with two, %ld phases outside, %ld at a clamp",
+             bits, t.slips, t.close, ALS_SLIP_GAP, t.gap_min, t.doubles, t.outside, t.clamped);
+    printf("%s\n", what);
+    check(t.slips > 1000 && t.close == 0 && t.doubles == 0 && t.outside == 0 && t.gap_min == ALS_SLIP_GAP, what);
+    als_mdl_itr_free(h);
 }
 
 /* branch metric against the expected values in double */
@@ -970,7 +1155,7 @@ static void te_test(const bank_t *b, double offset)
     int prev_dec = -1;
     int prev_shape = -(g0 + g1);
     int prev_y = 0;
-    char what[160];
+    char what[256];
 
     als_chan_set(chan, "noiseless", 1);
     als_chan_set(chan, "t2_offset", offset);
@@ -1121,7 +1306,7 @@ static void kd_underrun_test(const bank_t *b, unsigned ctrl)
     int err;
     int t;
     int ok = 1;
-    char what[160];
+    char what[256];
 
     als_chan_set(chan, "noiseless", 1);
     for (t = 1; t <= 2; t++)
@@ -1651,6 +1836,8 @@ int main(int argc, char **argv)
     const char *path = argc > 1 ? argv[1] : "dv/tests/cases/bank_default.txt";
 
     farrow_test();
+    slip_guard_words_test();
+    slip_guard_tone_test();
     bm_test();
     random_spread_test();
 
