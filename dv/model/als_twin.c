@@ -10,6 +10,9 @@
 
 #define TAU_UNIT (1.0 / 16777216.0)
 #define INTEGRATOR_LIMIT (32767.0 * TAU_UNIT)
+#define SLIP_GAP 64
+#define TAU_LO (-3.0 / 8.0)
+#define TAU_HI (11.0 / 8.0 - TAU_UNIT)
 #define ACQ_DELAY 10
 #define TRK_DELAY 16
 #define STATES 16
@@ -246,6 +249,7 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
   double *error = calloc((size_t)cycles + 1, sizeof(double));
   double tau = cfg->true_phase ? cfg->tau0 : 0.5, integrator = 0.0;
   double slip2_at = cfg->true_phase ? 1.0 : 9.0 / 8.0, slip1_at = cfg->true_phase ? 0.0 : -1.0 / 8.0;
+  int guard = 0, guard_len = cfg->true_phase ? 0 : SLIP_GAP - 1;
   long c, k, i;
 
   memset(fe, 0, sizeof(*fe));
@@ -291,11 +295,22 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
       k = 2 * c + lane;
       if (k >= n) break;
       rd->tau[k] = tau;
+
+      /* slip guard, tau clamped instead of wrapping */
+      if (guard > 0) {
+        place_add(fe, k, fmin(fmax(tau, 0.0), 1.0));
+        emit(fe, ALS_TWIN_NORMAL, k, tau);
+        tau = fmin(fmax(tau + word, TAU_LO), TAU_HI);
+        guard--;
+        continue;
+      }
+
       if (tau >= slip2_at) {
         place_add(fe, k, 1.0);
         place_add(fe, k, fmin(fmax(tau - 1.0 + word, 0.0), 1.0));
         emit(fe, ALS_TWIN_SLIP2, k, tau);
         tau = tau - 1.0 + word;
+        guard = guard_len;
       } else if (tau >= slip1_at) {
         place_add(fe, k, fmin(fmax(tau, 0.0), 1.0));
       }
@@ -306,6 +321,7 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
         fe->list[fe->count].tau = tau;
         fe->count++;
         tau += 1.0;
+        guard = guard_len;
       } else {
         emit(fe, ALS_TWIN_NORMAL, k, tau);
         tau += word;
