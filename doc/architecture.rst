@@ -414,9 +414,9 @@ the gain set of its mode, and the other error of the cycle is discarded:
 
 An error is applied only within the read that produced it. ``ea(m)`` and ``et(m)`` are zero in a cycle
 that applies no error of their kind. T2_LOCK follows the lock rule of the interface manual. Its count is
-updated in each cycle that applies a tracking error. The loop word is clamped just below 1/4 bit per bit, for every
-error and gain, in acquisition and in tracking, so a bit outside a guard moves ``tau`` less than 1/4 bit
-past the hysteresis band.
+updated in each cycle that applies a tracking error. The loop word is clamped just below 1/4 bit per bit,
+for every error and gain, in acquisition and in tracking, so a bit outside a guard moves ``tau`` less than
+1/4 bit past the hysteresis band.
 
 ``I`` is held within I_MAX, just below 2^-9 bit per bit, which is about four times the offset range of
 plus or minus 5x10^-4 (8,389 units). It stores its own sum, not the clamped word. The limit keeps the

@@ -2,14 +2,15 @@ Formal proofs
 =============
 
 The FIFOs, the output streams, the bank ownership, the LMS update path and the slip spacing of the timing
-loop are proved with SymbiYosys on harnesses that drive one unit through its own ports. Every proof is unbounded (abc pdr, or
-k-induction where the table says so), cover runs show that the LMS harness reaches its updates and the NCO harness its slips and clamps, and
-each runs on the RTL text as shipped, at a reduced size where a header
-value is replaced for the run. ``make formal`` runs them two at a time and fails on a proof that fails or
-does not finish within 1,200 s, except a proof listed in ``dv/tests/known_failures.txt``. Each property is
-also written as a concurrent assertion in a bound checker under ``dv/sva``, which every top-level test
-runs in Verilator at full size. The input rules of the LMS, detector and due harnesses are asserted there
-as well, so the rules under which those proofs hold are checked wherever the design runs.
+loop are proved with SymbiYosys on harnesses that drive one unit through its own ports. Every proof is
+unbounded (abc pdr, or k-induction where the table says so), cover runs show that the LMS harness reaches
+its updates and the NCO harness its slips and clamps, and each runs on the RTL text as shipped, at a
+reduced size where a header value is replaced for the run. ``make formal`` runs them two at a time and
+fails on a proof that fails or does not finish within 1,200 s, except a proof listed in
+``dv/tests/known_failures.txt``. Each property is also written as a concurrent assertion in a bound
+checker under ``dv/sva``, which every top-level test runs in Verilator at full size. The input rules of
+the LMS, detector and due harnesses are asserted there as well, so the rules under which those proofs hold
+are checked wherever the design runs.
 
 Scoreboard
 ----------
