@@ -433,15 +433,17 @@ ACQ_KI 4 it stands at -5,824 there (``make loop-lock``).
 Slips of either sign are at least ``ALS_SLIP_GAP`` (64) track-1 bits apart, and no cycle carries two
 slips. The step pairing and the metric spread rely on this, and the guard count enforces it for every loop
 word, gain, reader sample and read gate. A slip holds off the next wrap for 63 bits, which are normal
-whatever ``tau`` is, and the clamp keeps ``tau`` within -3/8 and 11/8 meanwhile. Outside a guard every bit
-starts with ``tau`` at or above -1/8 and below 9/8, and ``|w| < 1/4``, so the clamp never acts there. A
-slip leaves ``tau`` between -3/8 and 7/8. ``tau`` therefore stays in the range it has without the guard,
-and the sample positions, the interpolator window, the phase bins and the step former meet no new case. A
-normal sample inside a guard can lie anywhere in that range, and its bin is clamped as in the hysteresis
-band. The guard only delays a wrap, and the loop takes out the phase held back at a clamp after the guard
-ends. At the specified offsets slips are about 2,000 bits apart, so the guard acts only where the phase
-turns back across the wrap soon after a slip, or with gains above the usable range (with ACQ_KP and ACQ_KI
-at 15 the loop without the guard slipped once in about 15 bits on a near-full-scale tone).
+whatever ``tau`` is, and the clamp keeps ``tau`` within -3/8 and 11/8 meanwhile. Outside a guard a bit
+that does not slip starts with ``tau`` at or above -1/8 and below 9/8, and ``|w| < 1/4``, so the clamp
+never acts there. A slip leaves ``tau`` between -3/8 and 7/8. ``tau`` therefore stays in the range it has
+without the guard, and the sample positions, the interpolator window, the phase bins and the step former
+meet no new case. A normal sample inside a guard can lie anywhere in that range, and its bin is clamped as
+in the hysteresis band. The guard delays a wrap, and a clamp discards the phase that the loop asks for
+beyond it. The timing error pulls that phase back after the guard while it stays below half a bit, and
+beyond that the loop can settle one track-2 bit off. At the specified offsets slips are about 2,000 bits
+apart, so the guard acts only where the phase turns back across the wrap soon after a slip, as in the
+zero-noise read of ``read_at_limit``, or with gains above the usable range (with ACQ_KP and ACQ_KI at 15
+the loop without the guard slipped once in about 15 bits on a near-full-scale tone).
 
 Acquisition intervals
 ~~~~~~~~~~~~~~~~~~~~~
