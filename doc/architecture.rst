@@ -439,9 +439,9 @@ never acts there. A slip leaves ``tau`` between -3/8 and 7/8. ``tau`` therefore 
 without the guard, and the sample positions, the interpolator window, the phase bins and the step former
 meet no new case. A normal sample inside a guard can lie anywhere in that range, and its bin is clamped as
 in the hysteresis band. The guard delays a wrap, and a clamp discards the phase that the loop asks for
-beyond it. The timing error pulls that phase back after the guard while it stays below half a bit, and
-beyond that the loop can settle one track-2 bit off. At the specified offsets slips are about 2,000 bits
-apart, so the guard acts only where the phase turns back across the wrap soon after a slip, as in the
+beyond it. The timing error sees it as a phase error and pulls it back while it stays below half a bit,
+and beyond that the loop can settle one track-2 bit off. At the specified offsets slips are about 2,000
+bits apart, so the guard acts only where the phase turns back across the wrap soon after a slip, as in the
 zero-noise read of ``read_at_limit``, or with gains above the usable range (with ACQ_KP and ACQ_KI at 15
 the loop without the guard slipped once in about 15 bits on a near-full-scale tone).
 
