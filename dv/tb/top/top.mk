@@ -31,26 +31,32 @@ $(TOP_BIN): $(TOP_TB_SRC) $(TOP_TB_INC) $(TOP_BUILD)/libals_top_model.a $(RTL_F)
 	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/obj -f $(RTL_F) -f $(SVA_F) $(TOP_TB_SRC) \
 	  $(abspath $(TOP_BUILD)/libals_top_model.a) -o Vals_top_tb
 
-# one test from the list, from a random initial state drawn from its seed
+# one test from the list, from a random initial state drawn from its seed, with the plusargs after its budget
 define TOP_RUN
 	start=$$(date +%s); \
-	if $(TOP_BIN) +test=$$name +seed=$$seed +budget=$$budget +verilator+rand+reset+2 +verilator+seed+$$seed \
-	     > $(TOP_BUILD)/$$name.log 2>&1 && grep -q "^SUMMARY PASS $$name " $(TOP_BUILD)/$$name.log; then \
+	log=$(TOP_BUILD)/$$name$$tag.log; \
+	if $(TOP_BIN) +test=$$name +seed=$$seed +budget=$$budget $$args +verilator+rand+reset+2 +verilator+seed+$$seed \
+	     > $$log 2>&1 && grep -q "^SUMMARY PASS $$name " $$log; then \
 	  result=PASS; else result=FAIL; fi; \
-	grep "^SUMMARY" $(TOP_BUILD)/$$name.log || grep -m 3 "%Error\|%Fatal" $(TOP_BUILD)/$$name.log; \
-	echo "$$result $$name seed=$$seed budget=$$budget time=$$(( $$(date +%s) - start ))s log=$(TOP_BUILD)/$$name.log"
+	grep "^SUMMARY" $$log || grep -m 3 "%Error\|%Fatal" $$log; \
+	echo "$$result $$name seed=$$seed$${args:+ $$args} budget=$$budget time=$$(( $$(date +%s) - start ))s log=$$log"
 endef
 
-# every test of a list, failures listed in the known failures pass as known
+# Every test of a list, failures listed in the known failures pass as known. A known failure names a
+# test ("top NAME"), or one read of a test that a list runs several times ("top NAME SEED PLUSARGS").
+# A second argument gives every read a log of its own, named after its seed and plusargs.
 define TOP_LIST
 	@total=0; failed=0; known=0; \
-	while read -r name seed budget rest; do \
+	while read -r name seed budget args; do \
 	  case "$$name" in ''|\#*) continue ;; esac; \
 	  total=$$((total + 1)); \
+	  tag=; [ -z "$(2)$$args" ] || tag=-$$seed$$(printf '%s' "$$args" | tr -s '+= ' '_'); \
 	  $(TOP_RUN); \
 	  if [ $$result != PASS ]; then \
-	    if grep -qx "top $$name" <(sed -e 's/[[:space:]]*#.*$$//' dv/tests/known_failures.txt); then \
-	      echo "KNOWN FAIL top $$name"; known=$$((known + 1)); else failed=$$((failed + 1)); fi; \
+	    read_key="top $$name $$seed$${args:+ $$args}"; \
+	    if sed -e 's/[[:space:]]*#.*$$//' -e 's/[[:space:]]*$$//' dv/tests/known_failures.txt | \
+	         grep -qxF -e "top $$name" -e "$$read_key"; then \
+	      echo "KNOWN FAIL $$read_key"; known=$$((known + 1)); else failed=$$((failed + 1)); fi; \
 	  fi; \
 	done < $(1); \
 	echo "$@: $$((total - failed - known)) of $$total passed, $$known known failures"; \
@@ -72,7 +78,7 @@ ber-list: $(TOP_BIN)
 test-top-one: $(TOP_BIN)
 	@line=$$(awk -v t="$(TEST)" '$$1 == t' $(TOP_TESTS) dv/tests/ber_tests.txt); \
 	if [ -z "$$line" ]; then echo "test $(TEST) is not in $(TOP_TESTS)"; exit 1; fi; \
-	set -- $$line; name=$$1; seed=$$2; budget=$$3; \
+	set -- $$line; name=$$1; seed=$$2; budget=$$3; args=; tag=; \
 	$(TOP_RUN); \
 	[ $$result = PASS ]
 
@@ -88,34 +94,45 @@ LOCK_TESTS := dv/tests/lock_tests.txt
 test-slip: $(TOP_BIN)
 	$(call TOP_LIST,$(SLIP_TESTS))
 
-# track-2 lock time of first and later sectors, steady rms phase error and T2_LOCK falls over seeds
+# track-2 lock time of first and later sectors, steady rms phase error and T2_LOCK falls over seeds and set
+# start phases, each worst case with its read
 lock: $(TOP_BIN)
 	@$(MAKE) --no-print-directory lock-list | tee $(TOP_BUILD)/lock.txt; status=$${PIPESTATUS[0]}; \
 	awk '/^SUMMARY/ { \
-	  for (i = 1; i <= NF; i++) { split($$i, kv, "="); gsub(/[),]/, "", kv[2]); \
-	    if (kv[1] == "lock_bits") { runs++; if (kv[2] + 0 > lock) lock = kv[2] + 0 } \
-	    if (kv[1] == "later_bits") { later_runs++; if (kv[2] + 0 > later) later = kv[2] + 0 } \
-	    if (kv[1] == "t2_lock_drops" && kv[2] + 0 > drops) drops = kv[2] + 0; \
-	    if (kv[1] == "rms" && kv[2] + 0 > rms) rms = kv[2] + 0 } } \
-	  END { if (runs == 0 || later_runs == 0) { print "lock: no lock figure found"; exit 1 } \
-	    printf "lock: %d runs, worst lock time %d bits (limit 400), worst steady rms %.4f bit (limit 0.04)\n", \
-	      runs, lock, rms; \
-	    printf "lock: %d reads of later sectors, worst lock time %d preamble bits (limit 400)\n", \
-	      later_runs, later; \
-	    printf "lock: at most %d falls of T2_LOCK after its first rise in a read (limit 0)\n", drops }' \
+	  delete f; for (i = 4; i <= NF; i++) { split($$i, kv, "="); gsub(/[),]/, "", kv[2]); if (kv[2] != "") f[kv[1]] = kv[2] } \
+	  read = $$3 " seed " f["seed"] ("start_error" in f && $$3 ~ /^lock_phase/ ? " start error " f["start_error"] : ""); \
+	  if ("lock_bits" in f) { runs++; \
+	    if (runs == 1 || f["lock_bits"] + 0 > lock) { lock = f["lock_bits"] + 0; lock_read = read } \
+	    if (runs == 1 || f["rms"] + 0 > rms) { rms = f["rms"] + 0; rms_read = read } } \
+	  if ("later_bits" in f) { later_runs++; \
+	    if (later_runs == 1 || f["later_bits"] + 0 > later) { later = f["later_bits"] + 0; later_read = read } } \
+	  if ($$3 ~ /^lock_phase/ && "lock_bits" in f) { set_runs++; \
+	    if (set_runs == 1 || f["lock_bits"] + 0 > set_lock) { set_lock = f["lock_bits"] + 0; set_lock_read = read } \
+	    if (set_runs == 1 || f["rms"] + 0 > set_rms) { set_rms = f["rms"] + 0; set_rms_read = read } } \
+	  if ("t2_lock_drops" in f) { drop_runs++; \
+	    if (f["t2_lock_drops"] + 0 > 0) { drops += f["t2_lock_drops"]; drop_reads = drop_reads " " read " (" f["t2_lock_drops"] ")" } } } \
+	  END { if (runs == 0 || later_runs == 0 || set_runs == 0) { print "lock: no lock figure found"; exit 1 } \
+	    printf "lock: %d reads from set start phases, worst lock time %d bits (limit 400) on %s, worst steady rms %.4f bit (limit 0.04) on %s\n", \
+	      set_runs, set_lock, set_lock_read, set_rms, set_rms_read; \
+	    printf "lock: %d reads of later sectors, worst lock time %d preamble bits (limit 400) on %s\n", \
+	      later_runs, later, later_read; \
+	    printf "lock: %d falls of T2_LOCK after its first rise in %d reads (limit 0)%s\n", \
+	      drops, drop_runs, drops ? ":" drop_reads : ""; \
+	    printf "lock: %d reads of a first sector, worst lock time %d bits (limit 400) on %s, worst steady rms %.4f bit (limit 0.04) on %s\n", \
+	      runs, lock, lock_read, rms, rms_read }' \
 	  $(TOP_BUILD)/lock.txt && exit $$status
 
 lock-list: $(TOP_BIN)
-	$(call TOP_LIST,$(LOCK_TESTS))
+	$(call TOP_LIST,$(LOCK_TESTS),each)
 
 # per-llr latency histograms of full sectors at +5e-4 and -5e-4, and the largest latency per track
 latency-hist: $(TOP_BIN)
 	@status=0; for name in reads_limit reads_limit_neg; do \
-	  set -- $$(awk -v t=$$name '$$1 == t' $(TOP_TESTS)); seed=$$2; budget=$$3; \
+	  set -- $$(awk -v t=$$name '$$1 == t' $(TOP_TESTS)); seed=$$2; budget=$$3; args=; tag=; \
 	  $(TOP_RUN); \
-	  grep "^HIST" $(TOP_BUILD)/$$name.log | sed "s/^/$$name /"; \
-	  grep "^LATENCY track" $(TOP_BUILD)/$$name.log | sed "s/^/$$name /"; \
+	  grep "^HIST" $$log | sed "s/^/$$name /"; \
+	  grep "^LATENCY track" $$log | sed "s/^/$$name /"; \
 	  awk '/^LATENCY track/ { n++; split($$4, v, "="); split($$5, l, "="); if (v[2] + 0 > l[2] + 0) bad++ } \
-	    END { exit !(n == 2 && bad == 0) }' $(TOP_BUILD)/$$name.log || { echo "latency-hist: $$name above the limit or unmeasured"; status=1; }; \
+	    END { exit !(n == 2 && bad == 0) }' $$log || { echo "latency-hist: $$name above the limit or unmeasured"; status=1; }; \
 	  [ $$result = PASS ] || status=1; \
 	done; exit $$status
