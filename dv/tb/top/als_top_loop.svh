@@ -33,6 +33,7 @@
 
   task automatic configure_loop(output bit known);
     bit positive;
+    real phase;
     known = 1;
     positive = test_name == "reacq_pos" || test_name == "lock_loss_pos" || test_name == "lock_later_pos";
     case (test_name)
@@ -59,17 +60,18 @@
     if (!known) return;
     loop_test = 1;
     als_chan_set(chan, "t2_offset", positive ? 5.0e-4 : -5.0e-4);
-    als_chan_set(chan, "t2_phase", real'(gen.next() % 100000) / 100000.0);
+    phase = real'(gen.next() % 100000) / 100000.0;
+    als_chan_set(chan, "t2_phase", phase);
     if (loop_step_index >= 0) begin
       als_chan_set(chan, "t2_step", LOOP_STEP);
       als_chan_set(chan, "t2_step_bit", real'(loop_step_index));
       loop_step_instant = als_chan_t2_instant(chan, loop_step_index);
     end
     plan_full_sectors(loop_sectors);
-    note = $sformatf("%0d full sectors in one read at %s5e-4, %s", loop_sectors, positive ? "+" : "-",
+    note = $sformatf("%0d full sectors in one read at %s5e-4, %s, phase %.5f", loop_sectors, positive ? "+" : "-",
                      loop_reacq ? "zero noise, half-bit step at bit 16 of the third preamble" :
                      loop_loss ? "default noise, half-bit step at bit 300 of the second preamble" :
-                     "default noise");
+                     "default noise", phase);
   endtask
 
   task automatic setup_loop();
@@ -109,6 +111,8 @@
     longint first_lock = -1;
     longint drops = 0;
     longint fall_bits = -1;
+    real first_fall = -1.0;
+    string fall_place = "none";
     if (!loop_test) return;
 
     // the register is taken at the lag at which it equals the model's lane-0 phase
@@ -154,11 +158,23 @@
       if (loop_lock[index] && first_lock < 0) first_lock = longint'(index);
       if (index > 0 && first_lock >= 0 && loop_lock[index-1] && !loop_lock[index]) begin
         if (loop_loss && k >= loop_step_instant && fall_bits < 0) fall_bits = longint'($ceil(k - loop_step_instant));
-        else drops++;
+        else begin
+          if (drops == 0) first_fall = k;
+          drops++;
+        end
       end
     end
+
+    // sector and preamble bit of the first fall
+    if (first_fall >= 0.0)
+      for (int s = 0; s < loop_sectors; s++) begin
+        real from = s == 0 ? real'(loop_start_index) : loop_sector_instant(s);
+        if (first_fall >= from && first_fall < loop_sector_instant(s + 1))
+          fall_place = $sformatf("s%0d+%0d", s, longint'($ceil(first_fall - from)));
+      end
     if (first_lock < 0) fail("T2_LOCK never set");
-    if (loop_later && drops != 0) fail($sformatf("T2_LOCK fell %0d times after its first rise", drops));
+    if (loop_later && drops != 0)
+      fail($sformatf("T2_LOCK fell %0d times after its first rise, first at %s", drops, fall_place));
     if (loop_loss) begin
       longint step_cycle = longint'((loop_step_instant - real'(loop_start_index)) / 2.0);
       if (step_cycle <= 0 || step_cycle >= longint'(loop_lock.size()) || !loop_lock[step_cycle])
@@ -167,13 +183,16 @@
         fail($sformatf("T2_LOCK fell %0d bits after the phase step, bound %0d", fall_bits, LOOP_LOSS_BOUND_BITS));
     end
     note = $sformatf(
-        "%s, LOCK sector_lock_bits%s later_bits=%0d t2_lock_bits=%0d t2_lock_drops=%0d loss_fall_bits=%0d lag=%0d",
+        "%s, LOCK sector_lock_bits%s later_bits=%0d t2_lock_bits=%0d t2_lock_drops=%0d first_fall=%s loss_fall_bits=%0d lag=%0d model_equal=%0d/%0d",
         note,
         figures,
         worst_later,
         first_lock < 0 ? -1 : 2 * first_lock,
         drops,
+        fall_place,
         fall_bits,
-        best_lag
+        best_lag,
+        best_hits,
+        cycles - best_lag
     );
   endtask

@@ -71,6 +71,8 @@
   bit lock_flag = 0;
   longint locked_cycles = 0;
   real lock_phase = 0.0;
+  bit lock_set_start = 0;
+  real lock_start_error = 0.0;
 
   // Every llr against its own sample, the intake cycle that the model stamps on its step. A track-1 stamp
   // must be the cycle of the llr's own written bit, and a track-2 stamp lie within two cycles of the cycle
@@ -393,10 +395,16 @@
         note = $sformatf("one read of %0d track-%0d slips at %s5e-4 in full sectors and a shorter last one, then one sector after a gap of %0d cycles",
                          exact_slips, positive ? 2 : 1, positive ? "+" : "-", exact_gap);
       end
-      "lock_pos", "lock_neg": begin
-        bit positive = test_name == "lock_pos";
-        als_chan_set(chan, "t2_offset", positive ? 5.0e-4 : -5.0e-4);
+      "lock_pos", "lock_neg", "lock_phase_pos", "lock_phase_neg": begin
+        bit positive = test_name == "lock_pos" || test_name == "lock_phase_pos";
+        real offset = positive ? 5.0e-4 : -5.0e-4;
+        als_chan_set(chan, "t2_offset", offset);
         lock_phase = real'(gen.next() % 100000) / 100000.0;
+        lock_set_start = test_name == "lock_phase_pos" || test_name == "lock_phase_neg";
+        if (lock_set_start) begin
+          if (!$value$plusargs("start_error=%f", lock_start_error)) fail("no +start_error given");
+          lock_phase = phase_for_start_error(lock_start_error, offset);
+        end
         als_chan_set(chan, "t2_phase", lock_phase);
         plan_short_reads(1, LOCK_READ_BITS, 200);
         lock_test = 1;
@@ -542,6 +550,20 @@
     return value;
   endfunction
 
+  // The loop starts a read at tau = 1/2, so a start error e needs the last track-2 bit centre at or before
+  // the read's first index to lie 1/2 - e bit (modulo one) before it. The centre is placed 1e-9 bit
+  // earlier still, because rounding could otherwise put it after the index and turn an error of 1/2 into
+  // one of about -1/2.
+  function automatic real phase_for_start_error(real error, real offset);
+    real period = 1.0 - offset;
+    real first = real'((READ_LEAD + 1) & ~longint'(1));
+    real behind = 0.5 - error;
+    real centre;
+    behind -= $floor(behind);
+    centre = first - behind - 1.0e-9;
+    return centre - period * $floor(centre / period);
+  endfunction
+
   // The model's phase of every track-1 bit is bit-exact, so the register is taken at the lag at which it
   // equals the model's lane-0 phase, which also proves the probe reads the loop's phase.
   task automatic check_lock();
@@ -573,6 +595,13 @@
       real tau = real'(rtl_tau[index+best_lag]) / real'(longint'(1) << TAU_FRAC);
       phase_error.push_back(wrap_half(tau - als_chan_true_tau(chan, lock_start_index + 2 * index)));
     end
+    if (lock_set_start) begin
+      real set_error = wrap_half(0.5 - als_chan_true_tau(chan, lock_start_index));
+      real miss = wrap_half(set_error - lock_start_error);
+      if (lock_start_index != ((READ_LEAD + 1) & ~longint'(1)) || miss > 1.0e-6 || miss < -1.0e-6)
+        fail($sformatf("read starts at index %0d with a start error of %.6f bit, %.6f set", lock_start_index,
+                       set_error, lock_start_error));
+    end
 
     // Lock time is the first bit of the read from which the phase error stays within 0.1 bit to the read's
     // end. T2_LOCK is reported beside it, from the read's start to the first cycle it is set.
@@ -599,14 +628,17 @@
     if (rms > RMS_LIMIT) fail($sformatf("steady rms phase error %.4f bit above %.2f", rms, RMS_LIMIT));
     if (lock_losses != 0) fail($sformatf("T2_LOCK fell %0d times after its first rise", lock_losses));
     note = $sformatf(
-        "%s, LOCK lock_bits=%0d rms=%.4f mean=%.4f peak=%.4f samples=%0d lag=%0d t2_lock_bits=%0d t2_lock_drops=%0d t2_locked=%0d/%0d",
+        "%s, LOCK start_error=%.4f lock_bits=%0d rms=%.4f mean=%.4f peak=%.4f samples=%0d lag=%0d model_equal=%0d/%0d t2_lock_bits=%0d t2_lock_drops=%0d t2_locked=%0d/%0d",
         note,
+        phase_error[0],
         lock_bits,
         rms,
         sum / real'(count),
         worst,
         count,
         best_lag,
+        best_hits,
+        cycles - best_lag,
         flag_bits,
         lock_losses,
         locked_cycles,
