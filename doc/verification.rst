@@ -37,20 +37,32 @@ Testbenches
      - cases inside the testbench; ``acq_max_gain`` runs alone (``make test-itr``)
 
 ``make lock`` runs ``lock_pos`` and ``lock_neg``, one read of 8,000 data bits with the default noise from
-a random phase, and ``lock_later_pos`` and ``lock_later_neg``, reads of three full sectors. It reports the
-lock time of the first sector from the read's start (the first bit from which the loop phase register
-stays within 0.1 bit of the channel's true phase) and of every later sector from its preamble's first
-bit, the steady RMS phase error after bit 400, and the falls of T2_LOCK after its first rise, which must
-be zero.
+a random phase, ``lock_phase_pos`` and ``lock_phase_neg``, the same read from a set start phase, and
+``lock_later_pos`` and ``lock_later_neg``, reads of three full sectors. The loop starts every read at
+tau = 1/2, and the plusarg ``+start_error`` of the set-phase reads places the channel's track-2 phase so
+that the loop's phase error at the read's first bit has the given value. The list runs the errors 0,
+0.125, 0.25, 0.375, 0.4375, 0.5, 0.5625, 0.625, 0.75 and 0.875 bit on seed 51 at +5x10^-4 and on seed 71
+at -5x10^-4, and 0.5 bit also on seed 75 at -5x10^-4, where the model takes 484 bits to lock from that
+error. A read that starts with another error fails. The later-sector reads include seed 61 at
++5x10^-4 and seeds 77 and 79 at -5x10^-4, on which the model shows T2_LOCK falling in a later preamble.
+
+Every read checks that the loop phase register equals the model's phase at the best lag on at least 95%
+of its cycles. It reports the lock time of the first sector from the read's start (the first bit from
+which the loop phase register stays within 0.1 bit of the channel's true phase) and of every later sector
+from its preamble's first bit, the steady RMS phase error after bit 400, and the falls of T2_LOCK after
+its first rise. The limits are 400 bits, 0.04 bit and no fall. The summary ends with the worst case of
+each figure and the read that gave it, and lists every read in which T2_LOCK fell.
 
 ``make loop-lock`` takes the same figures on the bit-exact model alone, over three-sector reads on the
-seeds, offsets and phases of ``make lock``, and fails when one misses its limit. It runs in a few minutes
-and agrees with ``make lock`` within a few bits where the two share a sector. Its falls of T2_LOCK cover
-all three sectors of every read, more than ``make lock`` checks.
+seeds, offsets and random phases of ``lock_pos`` and ``lock_neg``, and fails when one misses its limit.
+It runs in a few minutes and agrees with ``make lock`` within a few bits where the two share a sector.
+Its falls of T2_LOCK cover all three sectors of every read, more than ``make lock`` checks.
 
-Each line of a test list gives the test name and its seed, and the top-level list also a cycle budget.
-A test passes only on its own ``SUMMARY PASS`` line. A failing test that is listed in
-``dv/tests/known_failures.txt`` is reported as a known failure, and every other failure fails the target.
+Each line of a test list gives the test name and its seed, and the top-level list also a cycle budget,
+which plusargs for the testbench may follow. A test passes only on its own ``SUMMARY PASS`` line. A
+failing test that is listed in ``dv/tests/known_failures.txt`` is reported as a known failure, and every
+other failure fails the target. A line there names a test, which covers every read of it, or one read of
+a test that a list runs several times, by its name, seed and plusargs (``top lock_later_neg 77``).
 
 Top-level tests
 ~~~~~~~~~~~~~~~

@@ -54,7 +54,7 @@ header `sw/als_regs.h`.
 | `make mutant-proofs` | equivalence proofs of the rows listed in `dv/mutants/equivalent.tsv` |
 | `make coverage` | coverage builds of the top, det, itr and nnp testbenches, every test of their lists, line, branch and cover-point figures of `rtl/` (`doc/verification.rst`) |
 | `make test-slip` | long top-level tests outside `ci`: `reads_limit_gap`, `read_late`, `read_past_limit`, `read_at_limit`, `read_at_limit_neg`, `read_over_budget` (`dv/tests/slip_tests.txt`) |
-| `make lock` | track-2 lock time and steady RMS phase error on 12 seeds at each of +5x10^-4 and -5x10^-4, lock time of the later sectors of six three-sector reads and falls of T2_LOCK, worst case last (`dv/tests/lock_tests.txt`) |
+| `make lock` | track-2 lock time and steady RMS phase error on 12 seeds at each of +5x10^-4 and -5x10^-4 from random phases, from ten set start errors at each offset, 0.5 bit among them, and from 0.5 bit on seed 75 at -5x10^-4, lock time of the later sectors of nine three-sector reads and falls of T2_LOCK, worst case last (`dv/tests/lock_tests.txt`) |
 | `make latency-hist` | per-LLR latency histograms of `reads_limit` and `reads_limit_neg` and the largest latency per track, failing above 600 |
 | `make ber` | pass-1, pass-2 and twin BER of the RTL at three SNRs over six sectors per track, outside `ci` |
 | `make train-nnp` | perceptron training, which rewrites `dv/tests/cases/nnp_bank.txt` and `nnp_float.txt` |
