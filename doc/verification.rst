@@ -51,7 +51,8 @@ of its cycles. It reports the lock time of the first sector from the read's star
 which the loop phase register stays within 0.1 bit of the channel's true phase) and of every later sector
 from its preamble's first bit, the steady RMS phase error after bit 400, and the falls of T2_LOCK after
 its first rise. The limits are 400 bits, 0.04 bit and no fall. The summary ends with the worst case of
-each figure and the read that gave it, and lists every read in which T2_LOCK fell.
+each figure and the read that gave it, and lists every read in which T2_LOCK fell. A later-sector read
+also gives the sector and preamble bit of its first fall.
 
 ``make loop-lock`` takes the same figures on the bit-exact model alone, over three-sector reads on the
 seeds, offsets and random phases of ``lock_pos`` and ``lock_neg``, and fails when one misses its limit.
