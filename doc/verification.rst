@@ -50,13 +50,16 @@ Every read checks that the loop phase register equals the model's phase at the b
 of its cycles. It reports the lock time of the first sector from the read's start (the first bit from
 which the loop phase register stays within 0.1 bit of the channel's true phase) and of every later sector
 from its preamble's first bit, the steady RMS phase error after bit 400, and the falls of T2_LOCK after
-its first rise. The limits are 400 bits, 0.04 bit and no fall. The summary ends with the worst case of
+its first rise. The limits are 400 bits for every lock time, 0.04 bit for the steady RMS phase error of a
+read of one sector, and no fall. The summary ends with the worst case of
 each figure and the read that gave it, and lists every read in which T2_LOCK fell. A later-sector read
 also gives the sector and preamble bit of its first fall.
 
 ``make loop-lock`` takes the same figures on the bit-exact model alone, over three-sector reads on the
 seeds, offsets and random phases of ``lock_pos`` and ``lock_neg``, and fails when one misses its limit.
-It runs in a few minutes and agrees with ``make lock`` within a few bits where the two share a sector.
+It runs in a few minutes. Where the two share a sector, its lock times are mostly within a few bits of
+those of ``make lock``, but they can differ more where the phase error stays close to 0.1 bit (112 against
+184 bits on the first sector of seed 77 at -5x10^-4), and it places each fall of T2_LOCK 16 bits earlier.
 Its falls of T2_LOCK cover all three sectors of every read, more than ``make lock`` checks.
 
 Each line of a test list gives the test name and its seed, and the top-level list also a cycle budget,
