@@ -349,6 +349,19 @@ package als_top_pkg;
     int read;
   } sector_t;
 
+  // bits of one delivered sector whose decisions may be wrong, such as those under a noise burst
+  typedef struct {
+    int sector;
+    int from;
+    int to;
+  } span_t;
+
+  function automatic bit in_spans(span_t spans[$], int sector, int position);
+    foreach (spans[index])
+      if (spans[index].sector == sector && position >= spans[index].from && position < spans[index].to) return 1;
+    return 0;
+  endfunction
+
   class written_check;
     int track;
     chandle chan;
@@ -358,6 +371,8 @@ package als_top_pkg;
     longint bits = 0;
     longint bit_errors = 0;
     int sectors_done = 0;
+    span_t spared[$];
+    longint spared_errors = 0;
 
     function new(chandle channel, int stream_track);
       chan  = channel;
@@ -372,7 +387,8 @@ package als_top_pkg;
         return;
       end
       written = als_chan_bit(chan, track, sectors[0].first_bit + position);
-      if ((value > 0) != (written != 0)) begin
+      if ((value > 0) != (written != 0) && in_spans(spared, sectors_done, position)) spared_errors++;
+      else if ((value > 0) != (written != 0)) begin
         bit_errors++;
         if (exact)
           fail($sformatf(
@@ -446,6 +462,8 @@ package als_top_pkg;
     int position[2] = '{0, 0};
     longint bits[2] = '{0, 0};
     longint bit_errors[2] = '{0, 0};
+    span_t spared[2][$];
+    longint spared_errors[2] = '{0, 0};
 
     function new(chandle channel);
       chan = channel;
@@ -463,8 +481,10 @@ package als_top_pkg;
           position[track] = 0;
         end
         if (sector[track] < 0 || sector[track] >= firsts[track].size()) continue;
-        if ((llr > 0) != (als_chan_bit(chan, track + 1, firsts[track][sector[track]] + position[track]) != 0))
-          bit_errors[track]++;
+        if ((llr > 0) != (als_chan_bit(chan, track + 1, firsts[track][sector[track]] + position[track]) != 0)) begin
+          if (in_spans(spared[track], sector[track], position[track])) spared_errors[track]++;
+          else bit_errors[track]++;
+        end
         bits[track]++;
         position[track]++;
       end

@@ -64,6 +64,16 @@
   longint capture_busy_reads = 0;
   localparam int CAPTURE_STEPS = 4096;
   localparam int REARM_BITS = 6392;
+  // LMS from a bank moved off the fit. At MU 10 no move of the 10-bit taps lets e x reach the dead band of
+  // 512 on 1010 data at zero noise without a missed mark, because the samples stay within 3 codes, so the
+  // test moves four track-2 taps and runs at MU 6.
+  localparam int MOVED_FIRST_TAP = 7;
+  localparam int MOVED_TAPS = 4;
+  localparam int MOVED_STEP = 20;
+  localparam int MOVED_MU = 6;
+  int lms_mu = -1;
+  bit lms_moved = 0;
+  int unsigned fitted_taps[int];
   longint capture_first = longint'(HEADER_BITS);
   longint capture_busy_index = HEADER_SPAN;
   longint capture_arm_index = -1;
@@ -152,12 +162,16 @@
         known2 = new(chan, 2);
         plan_full_sectors(2);
         ctrl_mode = CTRL_LMS_EN | CTRL_LMS_KD;
+        lms_mu = MOVED_MU;
+        lms_moved = 1;
         front_end_test = 1;
         // the detector's decisions on this pattern are the all_transition test's subject, so the written
         // bits are counted here and not required
         noisy_channel = 1;
-        sticky_absent = sticky_bit(STICKY_LOCKLOSS) | sticky_bit(STICKY_UNDER1) | sticky_bit(STICKY_UNDER2);
-        note = "two full sectors of 1010 data at +2e-4 with known-data lms, lock and coefficients checked";
+        sticky_absent = sticky_bit(STICKY_LOCKLOSS) | sticky_bit(STICKY_UNDER1) | sticky_bit(STICKY_UNDER2) |
+            sticky_bit(STICKY_MISS1) | sticky_bit(STICKY_MISS2);
+        note = $sformatf("two full sectors of 1010 data at +2e-4 with known-data lms at MU %0d, taps %0d to %0d of F12 and F22 moved by %0d",
+                         MOVED_MU, MOVED_FIRST_TAP, MOVED_FIRST_TAP + MOVED_TAPS - 1, MOVED_STEP);
       end
       "capture_slip": begin
         als_chan_set(chan, "noiseless", 1.0);
@@ -404,6 +418,40 @@
     if (value != 0) fail($sformatf("STICKY reads %08h after the reset", value));
   endtask
 
+  // start value of a bank word: F12 and F22 taps moved by alternating steps, which the 2T preamble does not
+  // see, so that both marks are still found
+  function automatic int unsigned regs_bank_start(int offset, int unsigned value);
+    int index = offset / 4;
+    int tap = index % 12;
+    int coefficient = 0;
+    if (!lms_moved || offset >= 4 * FIR_COEFFICIENTS || index < 24) return value;
+    if (tap < MOVED_FIRST_TAP || tap >= MOVED_FIRST_TAP + MOVED_TAPS) return value;
+    fitted_taps[offset] = value;
+    coefficient = int'(sign_extend10(value));
+    coefficient += (tap - MOVED_FIRST_TAP) % 2 == 0 ? MOVED_STEP : -MOVED_STEP;
+    return 32'(coefficient) & 32'h3FF;
+  endfunction
+
+  // every moved tap ends nearer its fitted value than it started
+  task automatic check_moved_taps();
+    int unsigned value = 0;
+    int toward = 0;
+    if (fitted_taps.num() != 2 * MOVED_TAPS) fail($sformatf("%0d taps moved", fitted_taps.num()));
+    foreach (fitted_taps[offset]) begin
+      int fitted = int'(sign_extend10(fitted_taps[offset]));
+      int start = int'(sign_extend10(loaded_bank[offset]));
+      int index = offset / 4;
+      int final_value;
+      apb_read(als_regs_bank_coef(1, index / 12, index % 12), value);
+      final_value = int'(value);
+      if ((final_value - fitted) * (final_value - fitted) >= (start - fitted) * (start - fitted))
+        fail($sformatf("filter %0d tap %0d ends at %0d from %0d, fitted %0d", index / 12, index % 12, final_value, start,
+                       fitted));
+      else toward++;
+    end
+    note = $sformatf("%s, %0d moved taps nearer the fit", note, toward);
+  endtask
+
   // bank words of bank 0 for the swap test: every fir tap but the held main taps and the first 64
   // perceptron weights one lsb away from bank 1
   function automatic int unsigned regs_bank0_value(int offset, int unsigned value);
@@ -627,6 +675,7 @@
       end
       check_sticky_w1c();
     end
+    if (lms_moved) check_moved_taps();
     if (front_end_test) begin
       if (lock_polls == 0) fail("T2_LOCK never polled");
       check_known_sectors(known1, 2);

@@ -19,17 +19,33 @@
   localparam real ALIGN_SHARE = 0.95;
   localparam real SETTLE_BOUND = 0.1;
 
-  // reads holding an exact number of slips: the limit of 320, and one more surplus step than the budget
-  // of 167 cycles admits in either issue lane
+  // Reads holding an exact number of slips: the limit of 320, and one surplus step more than the 169
+  // cycles of backlog admit at the issue parity of the read past the budget, whose steps take 394 cycles
+  // from issue to the exit of pass 2.
   localparam longint LIMIT_SLIPS = 320;
-  localparam longint BUDGET_SLIPS = 336;
-  localparam longint BUDGET_LATE_FIRST = 335;
+  localparam longint BUDGET_SLIPS = 338;
+  localparam longint BUDGET_LATE_FIRST = 337;
   localparam longint SLIP_HALF_SPACING = 1000;
   localparam real EXACT_PHASE = 0.5;
+
+  // Truncated reads whose gate falls 1 to 5 track-1 bits after a track-2 slip in track 2's data field.
+  // The slips are found by a model of its own that runs each read ahead on the same samples, because the
+  // loop decides the slip bit and its decisions up to the gate fall do not depend on where the gate falls.
+  localparam int TAIL_READS = 6;
+  localparam int TAIL_DATA_BITS = 10000;
+  localparam int TAIL_GAP_CYCLES = 200;
+  localparam int TAIL_MAX = 5;
+  localparam longint TAIL_DATA_MARGIN = 64;
+  localparam int TAU_ONE = 1 << 24;
 
   // per-llr latency
   localparam longint TRACK2_LATE_MAX = 10;
   localparam longint LATENCY_LIMIT = 600;
+
+  bit tail_test = 0;
+  int tail_after[$];
+  int tail_previous = -1;
+  int tail_seen[$];
 
   bit latency_test = 0;
   bit lock_test = 0;
@@ -262,6 +278,90 @@
       als_chan_write_sector(chan, track, PREAMBLE_BITS, SYNC_MARK, SECTOR_DATA_BITS, CHAN_RANDOM);
   endtask
 
+  // loop phase of every track-1 bit of one read, from a model of its own with the loaded bank
+  function automatic void dry_read(longint start, longint stop, ref int taus[$]);
+    chandle dry = als_mdl_create();
+    int unsigned entries[int];
+    int tau = 0;
+    if (!read_bank_file(bank_file, entries)) fail($sformatf("cannot open bank file %s", bank_file));
+    foreach (entries[offset]) begin
+      als_mdl_cycle(dry, 0, 0, 0, 0, 0, 0);
+      als_mdl_apb_write(dry, BANK1_BASE + offset, entries[offset]);
+    end
+    als_mdl_apb_write(dry, REG_CTRL, CTRL_SWAP);
+    repeat (8) als_mdl_cycle(dry, 0, 0, 0, 0, 0, 0);
+    for (longint index = start; index < stop; index += 2)
+      als_mdl_cycle(dry, 1, als_chan_sample(chan, 1, index), als_chan_sample(chan, 1, index + 1),
+                    als_chan_sample(chan, 2, index), als_chan_sample(chan, 2, index + 1), 1);
+    repeat (64) als_mdl_cycle(dry, 0, 0, 0, 0, 0, 0);
+    while (als_mdl_tau_pop(dry, tau) != 0) taus.push_back(tau);
+    als_mdl_free(dry);
+  endfunction
+
+  // One truncated read per sector. Each read takes the first data-field slip whose parity allows a
+  // distance still missing, since a read ends on an even bit count.
+  task automatic plan_tail_reads();
+    int written_bits = TAIL_DATA_BITS + 2 * TAIL_GAP_CYCLES - int'(READ_LEAD);
+    bit missing[int];
+    for (int distance = 1; distance <= TAIL_MAX; distance++) missing[distance] = 1;
+    write_sectors(TAIL_READS + 1, written_bits);
+    for (int read = 0; read < TAIL_READS; read++) begin
+      longint start = sector_start(read, written_bits) + READ_LEAD;
+      longint limit = sector_start(read, written_bits) + HEADER_SPAN + longint'(TAIL_DATA_BITS);
+      real data_from = als_chan_t2_instant(chan, sector_start(read, written_bits) + HEADER_SPAN) + real'(TAIL_DATA_MARGIN);
+      int taus[$];
+      longint slips[$];
+      int chosen = 0;
+      longint slip = -1;
+      dry_read(start, limit, taus);
+      for (int bit_index = 1; bit_index < taus.size(); bit_index++)
+        if (taus[bit_index] < taus[bit_index-1] - TAU_ONE / 2 && real'(bit_index) + real'(start) >= data_from &&
+            longint'(bit_index) + longint'(TAIL_MAX) <= limit - start)
+          slips.push_back(longint'(bit_index));
+      if (slips.size() == 0) begin
+        fail($sformatf("read %0d: no track-2 slip in the data field before bit %0d", read, limit - start));
+        continue;
+      end
+      foreach (slips[index])
+        for (int distance = 1; distance <= TAIL_MAX && chosen == 0; distance++)
+          if (missing.exists(distance) && longint'(distance) % 2 == slips[index] % 2) begin
+            chosen = distance;
+            slip = start + slips[index];
+          end
+      // every distance this read could take is planned already, so it takes the first slip again
+      if (chosen == 0) begin
+        chosen = slips[0] % 2 == 0 ? 2 : 1;
+        slip = start + slips[0];
+      end
+      missing.delete(chosen);
+      tail_after.push_back(chosen);
+      add_read(read, 1, written_bits, slip + longint'(chosen), 1);
+    end
+    if (missing.num() != 0) fail($sformatf("%0d gate-fall distances after a slip not planned", missing.num()));
+  endtask
+
+  // the step before each closing step, which must be a tail slip step holding a track-2 data bit
+  function automatic void tail_step(int rec_lo);
+    if (!tail_test) return;
+    if (((rec_lo >> 8) & 1) != 0 && (rec_lo & 3) == 2) tail_seen.push_back(tail_previous);
+    tail_previous = rec_lo;
+  endfunction
+
+  task automatic check_tail();
+    string distances = "";
+    int found = 0;
+    foreach (tail_seen[read]) begin
+      int rec = tail_seen[read];
+      if ((rec & 3) == 1 && ((rec >> 12) & 1) != 0 && ((rec >> 14) & 1) != 0) found++;
+      else fail($sformatf("read %0d: the step before the closing step is %08h, not a tail slip step with the last bit",
+                          read, rec));
+    end
+    if (tail_seen.size() != TAIL_READS)
+      fail($sformatf("%0d closing steps, %0d reads", tail_seen.size(), TAIL_READS));
+    foreach (tail_after[read]) distances = $sformatf("%s %0d", distances, tail_after[read]);
+    note = $sformatf("%s, TAIL reads=%0d tail_slip_steps=%0d gate_after_slip=%s", note, TAIL_READS, found, distances);
+  endtask
+
   // slip steps of the first read, with the stamps of its track-2 slips
   function automatic void exact_step(int rec_lo);
     int kind = rec_lo & 3;
@@ -392,6 +492,16 @@
         gap_reads_expected = 2;
         note = $sformatf("one read of %0d track-%0d slips at %s5e-4 in full sectors and a shorter last one, then one sector after a gap of %0d cycles",
                          exact_slips, positive ? 2 : 1, positive ? "+" : "-", exact_gap);
+      end
+      "tail_slip_trunc": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 5.0e-4);
+        plan_tail_reads();
+        tail_test = 1;
+        gap_test = 1;
+        gap_reads_expected = TAIL_READS;
+        note = $sformatf("%0d reads at +5e-4, each truncated 1 to %0d track-1 bits after a track-2 slip in the data field",
+                         TAIL_READS, TAIL_MAX);
       end
       "lock_pos", "lock_neg": begin
         bit positive = test_name == "lock_pos";
@@ -660,6 +770,7 @@
         fail($sformatf("sticky %08h has a late or overrun bit", end_sticky));
     end
     if (lock_test) check_lock();
+    if (tail_test) check_tail();
     if (past_limit_test) check_past_limit();
     if (exact_test) check_exact();
   endtask

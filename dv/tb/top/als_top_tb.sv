@@ -477,6 +477,7 @@ module als_top_tb;
       if (banks2 != null) banks2.take(rec_lo);
       if (slip_steps != null) slip_steps.take(rec_lo);
       exact_step(rec_lo);
+      tail_step(rec_lo);
       if ((rec_lo & 3) == 1) slips2++;
       if ((rec_lo & 3) == 2) slips1++;
     end
@@ -577,6 +578,7 @@ module als_top_tb;
       end
     end
     regs_drive_adjust(gate);
+    loop_drive_adjust();
     if (ended >= 0 && gate_now && !gate) read_closed = 1;
     gate_now = gate;
     adc_valid_i <= adc_valid_now;
@@ -885,17 +887,13 @@ module als_top_tb;
     error = apb_results[id].error;
   endtask
 
-  // offset-value lines of a bank file into bank 1
-  task automatic load_bank_file(string path);
+  // offset-value lines of a bank file, 0 when it cannot be opened
+  function automatic bit read_bank_file(string path, ref int unsigned entries[int]);
     int file = 0;
     int offset = 0;
     int unsigned value = 0;
-    int count = 0;
     file = $fopen(path, "r");
-    if (file == 0) begin
-      fail($sformatf("cannot open bank file %s", path));
-      conclude(0);
-    end
+    if (file == 0) return 0;
     while (!$feof(
         file
     )) begin
@@ -906,12 +904,25 @@ module als_top_tb;
         fail($sformatf("unparsed line in %s: %s", path, line));
         continue;
       end
-      apb_post(1, BANK1_BASE + offset, value);
-      loaded_bank[offset] = value;
-      count++;
+      entries[offset] = value;
     end
     $fclose(file);
-    if (count == 0) fail($sformatf("bank file %s holds no entries", path));
+    if (entries.num() == 0) fail($sformatf("bank file %s holds no entries", path));
+    return 1;
+  endfunction
+
+  // a bank file into bank 1
+  task automatic load_bank_file(string path);
+    int unsigned entries[int];
+    if (!read_bank_file(path, entries)) begin
+      fail($sformatf("cannot open bank file %s", path));
+      conclude(0);
+    end
+    foreach (entries[offset]) begin
+      int unsigned value = regs_bank_start(offset, entries[offset]);
+      apb_post(1, BANK1_BASE + offset, value);
+      loaded_bank[offset] = value;
+    end
   endtask
 
   // an empty perceptron file name leaves the perceptron all zero, so pass 2 repeats pass 1
@@ -1938,6 +1949,7 @@ module als_top_tb;
     if (ctrl_mode != 0) apb_post(1, REG_CTRL, ctrl_mode);
     if (ber_test) apb_post(1, REG_FRAME, MEDIA_FRAME);
     if (lock_threshold >= 0) apb_post(1, REG_LOCK, (LOCK_RESET & ~32'hFF) | lock_threshold);
+    if (lms_mu >= 0) apb_post(1, REG_LMS, lms_mu);
     if (test_name == "regs") begin
       apb_post(1, REG_SYNC1, BAD_MARK);
       apb_post(1, REG_SYNC2, BAD_MARK);
