@@ -404,8 +404,9 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - No interval starts at a miss. An interval starts where the track-2 framing moves from preamble to
        sync after a miss, as well as after each sector's last bit.
-     - ``acq_after_miss`` top-level test (planned); the start rule itself against the model in
-       ``make test-model`` and the top-level tests
+     - ``acq_after_miss`` top-level test (passes: one interval starts in the preamble after the miss, 36
+       preamble bits after bit 64, none from the missed sector's data, and the next sector has no bit
+       error); the start rule itself against the model in ``make test-model`` and the top-level tests
    * - D6
      - With ACQ_LEN 240, inside the stated bound of 247, a loop that lost lock before a sector's end and was
        pulled in on the next preamble had only 17 tracking errors counted before the mark's lock check, so
@@ -413,7 +414,10 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - ACQ_LEN + LOCK_ON + PRE_DET / 2 must be at most 256, which leaves LOCK_ON tracking errors before the
        check after either start.
-     - ``acq_len_lock`` top-level test (planned)
+     - ``acq_len_lock`` top-level test (fails, a known issue): at ACQ_LEN 184 the interval on the next
+       preamble moves the pulled-in loop about 0.15 bit off, the phase error is within 0.1 bit only from
+       preamble bit 485, and LOCKLOSS is set at the mark with the loop in phase, in the model as in the
+       RTL. The bound therefore does not cover a loop that the interval itself moves (X3)
    * - D7
      - The interface held the lock count through an acquisition interval, but the first ten cycles of an
        interval apply the tracking errors of the cycles before it, which the architecture counts.
@@ -495,8 +499,9 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - A slip bit in a read's tail step takes the stamp of the step before it, the read's last intake
        cycle, in both manuals.
-     - ``tail_slip_trunc`` top-level test (planned): truncated reads at +5x10^-4 with the gate falling 1 to
-       5 track-1 bits after a track-2 slip in track 2's data field, every beat's due cycle against the model
+     - ``tail_slip_trunc`` top-level test (passes): six truncated reads at +5x10^-4 with the gate falling 1
+       to 5 track-1 bits after a track-2 slip in track 2's data field, each ending with a tail slip step,
+       every beat's due cycle against the model
    * - D4
      - The budget said a beat turns late at a step backlog of 168 cycles, but a beat whose two bits share
        a stamp is on time there and turns late at 169.

@@ -145,6 +145,40 @@ Top-level tests
    * - ``kd_count_reset``
      - track-2 known data withheld through the first of two truncated reads, so that read ends with a
        sector counted for discard, and every track-2 known bit of the second read valid
+   * - ``all_transition_lms``
+     - two sectors of 1010 data at zero noise and +2x10^-4 with known-data LMS at MU 6, taps 7 to 10 of F12
+       and F22 moved by 20 in alternating signs from the fitted bank. Every coefficient of the active bank is
+       read back against the model, LMS must change some, every moved tap must end nearer its fitted value,
+       and T2_LOCK must stay set in the data fields. Single updates are not compared, but a coefficient that
+       differs from the model's changes later samples and so the pass-1 LLRs, which are compared on every
+       step. MU 10 is not used, because on this pattern the samples stay within 3 codes, and no move of the
+       taps makes ``e x`` reach its dead band of 512 without a missed mark
+   * - ``tail_slip_trunc``
+     - six reads at zero noise and +5x10^-4, each truncated 1 to 5 track-1 bits after a track-2 slip in
+       track 2's data field (every distance at least once), so that each read ends with a tail slip step.
+       The slips are found beforehand by a model of its own running each read on the same samples. Every
+       beat's due cycle and every LLR's latency against the model's stamps, and the step before each closing
+       step must be a tail slip step with track 2's last bit
+   * - ``acq_after_miss``
+     - three full sectors in one read at zero noise and +5x10^-4, a corrupted track-2 mark on the second
+       sector and track 2 delayed by half a bit from bit 16 of the third preamble. Exactly one acquisition
+       interval of the loop must start in the third preamble after its first 64 bits and none from the
+       missed sector's data, the third sector must lock within 400 preamble bits and be delivered with no bit
+       error, and the loop phase register must equal the model's phase on at least 95% of the read's cycles
+   * - ``acq_len_lock``
+     - two full sectors at zero noise and +5x10^-4 with ACQ_LEN 184, the largest that ACQ_LEN + LOCK_ON +
+       PRE_DET / 2 <= 256 allows, and track 2 delayed by half a bit 400 bits before the end of the first
+       data field. T2_LOCK must fall before that field ends, the second mark must find it set and LOCKLOSS
+       clear, and every interval must last ACQ_LEN cycles
+   * - ``acq_max_gain_top``
+     - two full sectors at zero noise and +5x10^-4 with ACQ_KP, ACQ_KI, TRK_KP and TRK_KI at 15, track 2
+       delayed by half a bit from bit 16 of the second preamble; every written bit once, in order and right
+   * - ``wrap_noise_burst``
+     - two full sectors at zero noise and +5x10^-4 with reader noise of sigma 40 codes on both readers over
+       320 samples from 32 bits before a wrap of track 2's true phase, which cover the loop's hysteresis of
+       1/8 bit. Decisions
+       from 128 bits before the burst to 128 (track 1) or 2,048 (track 2) bits after it may be wrong, and
+       every other bit must be right, which a bit lost or repeated under the burst would break
 
 The tests with a long read at the read-length limit (``reads_limit``, ``reads_limit_neg``,
 ``reads_limit_std``, ``reads_min_gap`` and the limit tests below) measure the latency of every LLR from
@@ -178,9 +212,9 @@ model's departure, failing a beat that leaves earlier as well as one that leaves
    * - ``read_at_limit_neg``
      - the same at -5x10^-4 with exactly 320 track-1 slips and a gap of 50 cycles
    * - ``read_over_budget``
-     - the same read at +5x10^-4 with 336 track-2 slips, one more than the budget admits in either issue
-       lane; every departure and the late bits against the model, and the first late beat after the 335th
-       or 336th slip
+     - the same read at +5x10^-4 with 338 track-2 slips, one more than the 169 cycles of backlog admit at the
+       read's issue parity, whose steps take 394 cycles from issue to the exit of pass 2; every departure and
+       the late bits against the model, and the first late beat after the 337th or 338th slip
 
 Coverage
 --------

@@ -286,6 +286,8 @@
     longint first_lock = -1;
     longint drops = 0;
     longint fall_bits = -1;
+    longint differ_first = -1;
+    longint differ_last = -1;
     if (!loop_test) return;
 
     // the register is taken at the lag at which it equals the model's lane-0 phase
@@ -306,6 +308,10 @@
     for (longint index = 0; index + best_lag < cycles; index++) begin
       real tau = real'(loop_rtl_tau[index+best_lag]) / real'(longint'(1) << 24);
       phase_error.push_back(loop_wrap(tau - als_chan_true_tau(chan, loop_start_index + 2 * index)));
+      if (2 * index < longint'(loop_model_tau.size()) && loop_rtl_tau[index+best_lag] != longint'(loop_model_tau[2*index])) begin
+        if (differ_first < 0) differ_first = index;
+        differ_last = index;
+      end
     end
 
     // lock time of each sector from its preamble's start, the first from the read's start
@@ -344,7 +350,7 @@
         fail($sformatf("T2_LOCK fell %0d bits after the phase step, bound %0d", fall_bits, LOOP_LOSS_BOUND_BITS));
     end
     note = $sformatf(
-        "%s, LOCK sector_lock_bits%s later_bits=%0d t2_lock_bits=%0d t2_lock_drops=%0d loss_fall_bits=%0d lag=%0d phase_equal=%0d/%0d",
+        "%s, LOCK sector_lock_bits%s later_bits=%0d t2_lock_bits=%0d t2_lock_drops=%0d loss_fall_bits=%0d lag=%0d phase_equal=%0d/%0d differ=%0d..%0d surplus=%0d",
         note,
         figures,
         worst_later,
@@ -353,7 +359,10 @@
         fall_bits,
         best_lag,
         best_hits,
-        cycles - best_lag
+        cycles - best_lag,
+        differ_first,
+        differ_last,
+        channel_surplus(loop_start_index, loop_start_index + 2 * cycles)
     );
     if (loop_after_miss) check_after_miss();
     if (loop_end_step) check_end_step();
