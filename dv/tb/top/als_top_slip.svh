@@ -65,6 +65,8 @@
   longint budget_model_late = 0;
   longint budget_issue[$];
   longint budget_pass_hist[longint];
+  longint budget_exit[longint];
+  longint budget_exit_depth[longint];
   bit past_overrun = 0;
   int gap_reads_expected = 0;
   sector_t latency_sectors[1:2][$];
@@ -383,8 +385,10 @@
     if (seen.appear != expected.depart) begin
       budget_moved[track]++;
       if (budget_moved[track] <= 5)
-        $display("BUDGET track %0d beat appears %0d, model departure %0d, due %0d, stamps %0d %0d", track,
-                 seen.appear, expected.depart, expected.due, expected.stamp[0], expected.stamp[1]);
+        $display("BUDGET track %0d beat appears %0d, model departure %0d, due %0d, tlast %0d, stamps %0d %0d, last track-1 data step of stamp %0d leaves pass 2 in %0d, %0d cycles after its issue",
+                 track, seen.appear, expected.depart, expected.due, seen.last, expected.stamp[0], expected.stamp[1], expected.stamp[1],
+                 budget_exit.exists(expected.stamp[1]) ? budget_exit[expected.stamp[1]] : -1,
+                 budget_exit_depth.exists(expected.stamp[1]) ? budget_exit_depth[expected.stamp[1]] : -1);
     end
     if (!late) return;
     budget_late[track]++;
@@ -739,8 +743,14 @@
       for (int lane = 0; lane < 2; lane++)
       if (dut.det2_vld[lane] === 1'b1 && budget_issue.size() != 0) begin
         longint depth = cycle - budget_issue.pop_front();
+        longint stamp = longint'(dut.det2_rec[31*lane+19+:12]);
+        longint stamp_cycle = cycle - ((cycle - stamp) & 4095);
         if (!budget_pass_hist.exists(depth)) budget_pass_hist[depth] = 0;
         budget_pass_hist[depth]++;
+        if (dut.det2_rec[31*lane+9] === 1'b1) begin
+          budget_exit[stamp_cycle] = cycle;
+          budget_exit_depth[stamp_cycle] = depth;
+        end
       end
       for (int lane = 0; lane < 2; lane++) if (dut.frm_step_vld[lane] === 1'b1) budget_issue.push_back(cycle);
       while (stream1.seen_log.size() != 0) budget_take(1, stream1.seen_log.pop_front(), stream1.model_log.pop_front());
