@@ -198,10 +198,30 @@ Windows
 
 Steps of a read are numbered from 0 and grouped into 64-step windows. Window ``w`` covers steps ``64w`` to
 ``64w + 63``. Its forward recursion starts from all-zero metrics at step 0 for ``w = 0``, and otherwise from
-the result of a forward warm-up over steps ``64w - 32`` to ``64w - 1`` started from all-zero metrics. Its
-backward recursion starts from the result of a backward warm-up over steps ``64w + 95`` down to
-``64w + 64`` started from all-zero metrics. The LLRs of step ``n`` use ``alpha`` before the step, its
-branch metrics and ``beta`` after it.
+the result of a forward warm-up over steps ``64w - 32`` to ``64w - 1``. Its backward recursion starts from
+the result of a backward warm-up over steps ``64w + 95`` down to ``64w + 64``. The LLRs of step ``n`` use
+``alpha`` before the step, its branch metrics and ``beta`` after it.
+
+The warm-ups start from metrics that favour the state of the early decisions. Each step carries the early
+decisions of the bits it adds as ED1 and ED2 (1 for +1, 0 for -1). ED1 of the step of track-1 bit
+``a[k]`` is ``A^[k+5]``, the decision on ``y1[k+5]``, which the step of bit ``k + 1`` or the closing step
+uses as its y1 sample. ED2 is the decision ``B^`` on the track-2 sample that the step takes. These are the
+decisions whose framing flags the step carries. ED1 of a track-2 slip step, ED2 of a track-1 slip step,
+ED1 of the closing step (its bit is never decided) and both bits of a padding step are 0. Each pass forms the early-decision state ``D(n)`` before
+step ``n`` from these bits with the transitions of the trellis, a padding step counting as a normal step,
+and with ``D(0) = 0`` at every read start. The warm-ups then start from
+
+.. code-block:: text
+
+   forward warm-up of window w > 0, before step 64w - 32:  alpha(s) = WARM_PEN * popcount(s xor D(64w - 32))
+   backward warm-up of window w, after step 64w + 95:       beta(s)  = WARM_PEN * popcount(s xor D(64w + 96))
+
+``WARM_PEN`` is a field of the DET register, and 0 gives all-zero start metrics. ``D(64w + 96)`` is the
+state after step ``64w + 95``, which in a read's last window is its last padding step. Near half a bit of
+relative phase a track-2 1010 run hardly shows in the samples, so a window alone cannot tell it from 0101.
+The one-tap slicers keep alternating through such a stretch, and the start metrics hand their parity to
+the window. The start spread is at most 252, so after one or two steps the spread is at most 1274 and
+from the third step on at most 1533, as above, for every register value.
 
 After the last real step of a read, als_frm adds padding steps until the read holds ``64 W + 32`` steps,
 where ``W`` is the number of windows holding real steps. Every step, padding included, leaves the pass
@@ -260,6 +280,13 @@ serves the same unit type of both engines. An engine starts a window only when t
 look-ahead have arrived, so arrival gaps delay the output and lose nothing. Every step's record also
 enters a record queue, because the six step-buffer readers are fully busy and the look-ahead steps of the
 last window have no LLR path.
+
+Each pass follows ``D(n)`` over its arriving steps and keeps the state after position 31 of every 64-step
+block of a read. The value of block ``w - 1`` goes with the descriptor of window ``w`` when the window
+arrives, and that of block ``w + 1`` is written into it with step ``64w + 95``, before its backward
+warm-up can start. The step buffers hold the records without the early decisions. The acquisition unit
+loads the start metrics of a warm-up in place of zero, so the schedule and the ACS loop are the same for
+every ``WARM_PEN``.
 
 Start rule
 ~~~~~~~~~~
@@ -626,8 +653,9 @@ rather than given to the wrong sector. A first beat met after data bit 0 belongs
 stays at the head and the sector's missing bits count as an underrun. An underrun while known-data LMS is
 enabled sets the sticky underrun bit.
 
-The alignment FIFO (512 x 16 bits) holds the two samples of every issued step until pass 1 has
-delivered that step's LLRs, in order. From there the samples travel with the noise predictor's pipeline.
+The alignment FIFO (512 x 18 bits) holds the two samples and the two early decisions of every issued
+step until pass 1 has delivered that step's LLRs, in order. From there they travel with the noise
+predictor's pipeline.
 
 Noise predictor (als_nnp)
 -------------------------
@@ -702,9 +730,9 @@ of the two places in front of the middle is empty or holds a padding step. Other
 as it is. Every move evaluates the step that comes to the middle place. An empty place gives zero inputs.
 Within a read a step is therefore evaluated in the slot in which step ``k + 2`` arrives. The padding at
 the end of a read is evaluated in later slots without a step, so no step waits for the next read. Only the
-step's own record and samples travel with the pipeline, which replaces a second alignment FIFO. Steps
-leave the predictor in order, at most two per cycle, with lane 1 valid only with lane 0, ``ALS_NNP_LAT``
-cycles after the cycle of the move that evaluated them.
+step's own record, samples and early decisions travel with the pipeline, which replaces a second alignment
+FIFO. Steps leave the predictor in order, at most two per cycle, with lane 1 valid only with lane 0,
+``ALS_NNP_LAT`` cycles after the cycle of the move that evaluated them.
 
 Second pass
 ~~~~~~~~~~~
@@ -781,7 +809,7 @@ Memories
      - size
      - kind
    * - step buffers, per pass, three copies
-     - 176 x 2 step records
+     - 176 x 2 step records without the early decisions
      - 1R1W RAM
    * - forward-metric store, per engine
      - 64 x 192 bits
@@ -799,10 +827,10 @@ Memories
      - 512 step records
      - 1R1W RAM
    * - alignment FIFO
-     - 512 x 16 bits
+     - 512 x 18 bits
      - 1R1W RAM
    * - perceptron window and matched store
-     - 2 lanes x pipeline depth x 47 bits
+     - 2 lanes x pipeline depth x 49 bits
      - flops
    * - output buffers, per track
      - 256 beats

@@ -234,8 +234,9 @@ write one to set.
    * - 0x0020
      - DET
      - RW
-     - 0x408
-     - [7:0] LLR_SCALE (8), [11:8] BM_SHIFT (4)
+     - 0x00100408
+     - [7:0] LLR_SCALE (8), [11:8] BM_SHIFT (4), [21:16] WARM_PEN (16), the start penalty of the
+       warm-ups
    * - 0x0024
      - LOOP
      - RW
@@ -388,8 +389,9 @@ modulo 64. Capture step ``i`` is then step ``(STEP + i) mod 64`` of its window, 
 every capture step with ``(STEP + i) mod 64 = 0``. CAPPOS is written when the capture takes its step 0,
 reads 0 after reset and holds otherwise, so it belongs to the records whenever CAP_DONE is 1. A window of
 the capture gives the detector's own pass-1 LLRs when its forward warm-up (the 32 steps before it) and its
-backward warm-up (the 32 steps after it) are captured as well, with the target of each record's bank and
-the BM_SHIFT of the read. Capture step 0 is never a read's first step, so window 0 of a read, which has
+backward warm-up (the 32 steps after it) are captured as well, with the target of each record's bank,
+the BM_SHIFT of the read and WARM_PEN at 0. The capture records do not hold the early decisions from
+which the detector starts its warm-ups, so with any other WARM_PEN the repeated LLRs can differ. Capture step 0 is never a read's first step, so window 0 of a read, which has
 no forward warm-up, is never repeated from the records.
 
 .. list-table::
@@ -486,8 +488,9 @@ Where requests meet
 Step record
 -----------
 
-Steps pass from als_frm to the detector and on to als_out as 47-bit records. The low 31 bits travel with
-the LLRs after a pass; the samples stay in the alignment FIFOs.
+Steps pass from als_frm to the detector and on to als_out as 49-bit records. The low 31 bits travel with
+the LLRs after a pass. The samples and the early decisions (bits 48:31) wait in the alignment FIFO and
+join the record again on its way to pass 2, so both passes see the same early decisions.
 
 .. list-table::
    :header-rows: 1
@@ -518,8 +521,13 @@ the LLRs after a pass; the samples stay in the alignment FIFOs.
      - y1 sample used by the step, v1[k-1] = y1[k+4] of the architecture manual (zero on the first step of a read)
    * - 46:39
      - y2 sample
+   * - 47
+     - ED1, early decision of the step's track-1 bit (1 for +1)
+   * - 48
+     - ED2, early decision of the step's track-2 bit
 
-Flags of a track that the step does not advance are zero.
+Flags and early decisions of a track that the step does not advance are zero. Which decision each step
+carries is given in the Windows section of the architecture manual.
 
 Unit boundaries
 ---------------
@@ -560,16 +568,17 @@ the intake register of the samples concerned.
        sample of the cycle, ``ALS_FRM_PRE_LAT`` (3) after the samples reach als_frm; als_itr starts an
        acquisition interval ``ALS_LOOP_ACQ_START`` (6) intake cycles after that of the samples
    * - als_frm to als_det
-     - frm_step_vld (2), frm_step (2 x 47)
+     - frm_step_vld (2), frm_step (2 x 49)
      - issued steps, lane 0 first, lane 1 valid only with lane 0
    * - als_det pass 1 to als_nnp, als_frm
      - det_vld (2), det_rec (2 x 31), det_llr1, det_llr2 (2 x 14)
      - steps leaving pass 1 in order with their LLRs
    * - als_frm to als_nnp
-     - frm_al1_vld (2), frm_al1_y (2 x 16)
-     - the samples of the steps on det_vld, in the same cycle, y1 in the low byte
+     - frm_al1_vld (2), frm_al1_y (2 x 18)
+     - the samples and early decisions of the steps on det_vld, in the same cycle, as bits 48:31 of
+       their records
    * - als_nnp to als_det pass 2
-     - nnp_step_vld (2), nnp_step (2 x 47)
+     - nnp_step_vld (2), nnp_step (2 x 49)
      - cleaned steps in step record format, lane 1 valid only with lane 0
    * - als_det pass 2 to als_out, als_csr
      - det2_vld (2), det2_rec (2 x 31), det2_llr1, det2_llr2 (2 x 14)
