@@ -221,7 +221,9 @@ state after step ``64w + 95``, which in a read's last window is its last padding
 relative phase a track-2 1010 run hardly shows in the samples, so a window alone cannot tell it from 0101.
 The one-tap slicers keep alternating through such a stretch, and the start metrics hand their parity to
 the window. The start spread is at most 252, so after one or two steps the spread is at most 1274 and
-from the third step on at most 1533, as above, for every register value.
+from the third step on at most 1533, as above, for every register value. The double-precision twin starts
+its warm-ups in the same way, with a penalty of ``WARM_PEN * 2^BM_SHIFT`` per differing state bit in
+squared samples at the fixed-point sample scale.
 
 After the last real step of a read, als_frm adds padding steps until the read holds ``64 W + 32`` steps,
 where ``W`` is the number of windows holding real steps. Every step, padding included, leaves the pass
@@ -514,11 +516,12 @@ The samples still hold the pattern at every phase but ``tau = 1/2``, at 0.59 of 
 bit. The double-precision twin of the reference model, run on the channel's true phase and detecting over
 the whole read, decides every track-2 bit of two sectors of 1010 right in pass 1 at zero noise and
 +2x10^-4, against long runs on track 1 and against 1010 on track 1 (``make twin-alltrans``, 73,728 bits
-each). With the windows of this manual the same twin decides wrong only bits between 0.40 and 0.60 bit of
-relative phase, 2,112 and 2,048 bits of the two sectors against long runs and 256 and 320 against 1010.
-There the 1010 pattern and its inverse differ little in every step, and a warm-up of 32 steps from zero
-metrics does not tell them apart, so whole windows come out inverted. Outside that band a wrong decision
-in such a run is a fault of the design.
+each). With the windows of this manual and all-zero warm-up start metrics (``WARM_PEN`` 0) the same
+twin decides wrong only bits between 0.40 and 0.60 bit of relative phase, 2,112 and 2,048 bits of the two
+sectors against long runs and 256 and 320 against 1010. There the 1010 pattern and its inverse differ
+little in every step, and a warm-up of 32 steps from zero metrics does not tell them apart, so whole
+windows come out inverted. This is why the warm-ups start from the early decisions (Windows). Outside
+that band a wrong decision in such a run is a fault of the design.
 
 During such a run ``P`` is zero and ``I`` keeps its value, so the loop coasts at the frequency it had
 when the run began, and slips follow that frequency. The phase error grows by the integrator's frequency

@@ -522,12 +522,13 @@ join the record again on its way to pass 2, so both passes see the same early de
    * - 46:39
      - y2 sample
    * - 47
-     - ED1, early decision of the step's track-1 bit (1 for +1)
+     - ED1, early decision ``A^[k+5]`` of the step's track-1 bit ``a[k]``, the slicer decision on
+       ``y1[k+5]`` (1 for +1), 0 on the closing step
    * - 48
-     - ED2, early decision of the step's track-2 bit
+     - ED2, slicer decision on the step's own y2 sample, the early decision of its track-2 bit
 
-Flags and early decisions of a track that the step does not advance are zero. Which decision each step
-carries is given in the Windows section of the architecture manual.
+Flags and early decisions of a track that the step does not advance are zero, and so are those of
+padding steps. The Windows section of the architecture manual gives how the detector uses ED1 and ED2.
 
 Unit boundaries
 ---------------

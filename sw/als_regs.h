@@ -32,7 +32,7 @@
 #define ALS_LATENCY_RESET 590u
 #define ALS_FRAME_RESET 0x12800040u
 #define ALS_SYNC_RESET 0x1ACFFC1Du
-#define ALS_DET_RESET 0x00000408u
+#define ALS_DET_RESET 0x00100408u
 #define ALS_LOOP_RESET 0x004B294Du
 #define ALS_PREEQ_RESET 0x00004000u
 #define ALS_LMS_RESET 10u
@@ -79,7 +79,8 @@
 /* field helpers */
 #define ALS_FRAME_VALUE(pre_det, sync_win, sync_tol) \
   (((pre_det) & 0x3FFu) | (((sync_win) & 0x3FFu) << 16) | (((sync_tol) & 0x7u) << 28))
-#define ALS_DET_VALUE(llr_scale, bm_shift) (((llr_scale) & 0xFFu) | (((bm_shift) & 0xFu) << 8))
+#define ALS_DET_VALUE(llr_scale, bm_shift, warm_pen) \
+  (((llr_scale) & 0xFFu) | (((bm_shift) & 0xFu) << 8) | (((warm_pen) & 0x3Fu) << 16))
 #define ALS_LOOP_VALUE(acq_kp, acq_ki, trk_kp, trk_ki, acq_len)                        \
   (((acq_kp) & 0xFu) | (((acq_ki) & 0xFu) << 4) | (((trk_kp) & 0xFu) << 8) |         \
    (((trk_ki) & 0xFu) << 12) | (((acq_len) & 0x3FFu) << 16))
