@@ -48,6 +48,7 @@ module als_csr (
     output wire [63:0] csr_tgt0_o,
     output wire [63:0] csr_tgt1_o,
     output wire [ 3:0] csr_bm_shift_o,
+    output wire [ 5:0] csr_warm_pen_o,
     output wire [ 9:0] csr_latency_o,
     output wire [ 7:0] csr_llr_scale_o,
 
@@ -71,7 +72,7 @@ module als_csr (
 
     // issued steps for the capture
     input wire [ 1:0] frm_step_vld_i,
-    input wire [93:0] frm_step_i,
+    input wire [97:0] frm_step_i,
 
     // events
     input wire [1:0] eq_sat1_i,
@@ -98,7 +99,7 @@ module als_csr (
   localparam [31:0] ID_VALUE = 32'h414C_5301;
   localparam [31:0] FRAME_RESET = 32'h1280_0040;
   localparam [31:0] SYNC_RESET = 32'h1ACF_FC1D;
-  localparam [31:0] DET_RESET = 32'h0000_0408;
+  localparam [31:0] DET_RESET = 32'h0010_0408;
   localparam [31:0] LOOP_RESET = 32'h004B_294D;
   localparam [31:0] LOCK_RESET = 32'h0C28_0330;
   localparam [31:0] PREEQ_RESET = 32'h0000_4000;
@@ -139,7 +140,7 @@ module als_csr (
   reg  [        31:0] frame_q;
   reg  [        31:0] sync1_q;
   reg  [        31:0] sync2_q;
-  reg  [        11:0] det_q;
+  reg  [        21:0] det_q;
   reg  [        25:0] loop_q;
   reg  [        23:0] preeq_q;
   reg  [         3:0] lms_mu_q;
@@ -273,7 +274,7 @@ module als_csr (
       A_FRAME: reg_rdata_s0 = frame_q;
       A_SYNC1: reg_rdata_s0 = sync1_q;
       A_SYNC2: reg_rdata_s0 = sync2_q;
-      A_DET: reg_rdata_s0 = {20'd0, det_q};
+      A_DET: reg_rdata_s0 = {10'd0, det_q};
       A_LOOP: reg_rdata_s0 = {6'd0, loop_q};
       A_PREEQ: reg_rdata_s0 = {8'd0, preeq_q};
       A_LMS: reg_rdata_s0 = {28'd0, lms_mu_q};
@@ -361,7 +362,7 @@ module als_csr (
       frame_q   <= FRAME_RESET;
       sync1_q   <= SYNC_RESET;
       sync2_q   <= SYNC_RESET;
-      det_q     <= DET_RESET[11:0];
+      det_q     <= DET_RESET[21:0];
       loop_q    <= LOOP_RESET[25:0];
       preeq_q   <= PREEQ_RESET[23:0];
       lms_mu_q  <= 4'd10;
@@ -376,7 +377,7 @@ module als_csr (
         A_FRAME: frame_q <= {1'b0, pwdata_i[30:28], 2'd0, pwdata_i[25:16], 6'd0, pwdata_i[9:0]};
         A_SYNC1: sync1_q <= pwdata_i;
         A_SYNC2: sync2_q <= pwdata_i;
-        A_DET: det_q <= pwdata_i[11:0];
+        A_DET: det_q <= {pwdata_i[21:16], 4'd0, pwdata_i[11:0]};
         A_LOOP: loop_q <= pwdata_i[25:0];
         A_PREEQ: preeq_q <= pwdata_i[23:0];
         A_LMS: lms_mu_q <= pwdata_i[3:0];
@@ -600,6 +601,7 @@ module als_csr (
   assign csr_tgt0_o = {tgt_cross_q[0], tgt_own_q[0]};
   assign csr_tgt1_o = {tgt_cross_q[1], tgt_own_q[1]};
   assign csr_bm_shift_o = det_q[11:8];
+  assign csr_warm_pen_o = det_q[21:16];
   assign csr_llr_scale_o = det_q[7:0];
   assign csr_latency_o = latency_q;
 

@@ -4,7 +4,7 @@ module als_csr_cap (
 
     // issued steps
     input wire [ 1:0] frm_step_vld_i,
-    input wire [93:0] frm_step_i,
+    input wire [97:0] frm_step_i,
 
     // apb side
     input  wire        arm_i,

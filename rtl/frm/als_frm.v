@@ -44,11 +44,11 @@ module als_frm (
     output wire        frm_pre2_o,
 
     output wire [ 1:0] frm_step_vld_o,
-    output wire [93:0] frm_step_o,
+    output wire [97:0] frm_step_o,
 
     input  wire [ 1:0] det_vld_i,
     output wire [ 1:0] frm_al1_vld_o,
-    output wire [31:0] frm_al1_y_o,
+    output wire [35:0] frm_al1_y_o,
 
     output wire [1:0] frm_fs1_o,
     output wire [1:0] frm_fs2_o,
@@ -424,6 +424,8 @@ module als_frm (
   reg rd_s4_q;
   reg rd_s5_q;
   reg rd_s6_q;
+  reg [1:0] dec1_s3_q;
+  reg [2:0] dec2_s3_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -434,6 +436,8 @@ module als_frm (
       rd_s4_q <= 1'b0;
       rd_s5_q <= 1'b0;
       rd_s6_q <= 1'b0;
+      dec1_s3_q <= 2'd0;
+      dec2_s3_q <= 3'd0;
     end else begin
       held_q <= held_next;
       if (!rd_s2_q) begin
@@ -444,6 +448,8 @@ module als_frm (
       frm_overrun_o <= overrun_s2;
       rd_s3_q <= rd_s2_q;
       rd_s4_q <= rd_s3_q;
+      dec1_s3_q <= dec1_s2_q;
+      dec2_s3_q <= dec2_s2_q;
       rd_s5_q <= rd_s4_q;
       rd_s6_q <= rd_s5_q;
     end
@@ -547,6 +553,8 @@ module als_frm (
       .dat2_s3_i   (dat2_s3),
       .first2_s3_i (first2_s3),
       .last2_s3_i  (last2_s3),
+      .ed1_s3_i    (dec1_s3_q),
+      .ed2_s3_i    (dec2_s3_q),
       .kb1_s4_i    (kb1_s4),
       .kv1_s4_i    (kv1_s4),
       .kb2_s4_i    (kb2_s4),
@@ -604,15 +612,12 @@ module als_frm (
 
   // first alignment fifo
   wire [1:0] al1_head_vld;
-  wire [31:0] al1_push = {
-    frm_step_o[ALS_SR_W+ALS_SR_Y2_LSB+:8],
-    frm_step_o[ALS_SR_W+ALS_SR_Y1_LSB+:8],
-    frm_step_o[ALS_SR_Y2_LSB+:8],
-    frm_step_o[ALS_SR_Y1_LSB+:8]
+  wire [2*ALS_SR_HI_W-1:0] al1_push = {
+    frm_step_o[ALS_SR_W+ALS_SR_CTL_W+:ALS_SR_HI_W], frm_step_o[ALS_SR_CTL_W+:ALS_SR_HI_W]
   };
 
   als_frm_fifo #(
-      .WIDTH     (16),
+      .WIDTH     (ALS_SR_HI_W),
       .IN_LANES  (2),
       .BANKS     (2),
       .BANK_SEL_W(1),

@@ -20,6 +20,8 @@ module als_frm_form (
     input wire [2:0] dat2_s3_i,
     input wire [2:0] first2_s3_i,
     input wire [2:0] last2_s3_i,
+    input wire [1:0] ed1_s3_i,
+    input wire [2:0] ed2_s3_i,
 
     input wire [1:0] kb1_s4_i,
     input wire [1:0] kv1_s4_i,
@@ -27,19 +29,20 @@ module als_frm_form (
     input wire [2:0] kv2_s4_i,
 
     output reg  [  2:0] rec_vld_s5_o,
-    output reg  [140:0] rec_s5_o,
+    output reg  [146:0] rec_s5_o,
     output wire         tail_s5_o
 );
 
   `include "als_defs.vh"
 
-  localparam integer ENTRY_W = ALS_Y_W + 5;
+  localparam integer ENTRY_W = ALS_Y_W + 6;
   localparam integer ENTRY_Y = 0;
   localparam integer ENTRY_DAT = ALS_Y_W;
   localparam integer ENTRY_FIRST = ALS_Y_W + 1;
   localparam integer ENTRY_LAST = ALS_Y_W + 2;
   localparam integer ENTRY_KB = ALS_Y_W + 3;
   localparam integer ENTRY_KV = ALS_Y_W + 4;
+  localparam integer ENTRY_ED = ALS_Y_W + 5;
   localparam integer QUEUE_DEPTH = 4;
   localparam integer VIEW_DEPTH = QUEUE_DEPTH + ALS_T2_LANES;
 
@@ -177,6 +180,7 @@ module als_frm_form (
         one[ALS_SR_DAT1] = dat1_s3_i[lane];
         one[ALS_SR_FIRST1] = first1_s3_i[lane];
         one[ALS_SR_LAST1] = last1_s3_i[lane];
+        one[ALS_SR_ED1] = ed1_s3_i[lane];
         one[ALS_SR_Y1_LSB+:ALS_Y_W] = lane ? y1_s3_q[ALS_Y_W-1:0] : y1_prev_s3_q;
       end
       one[ALS_SR_STAMP_LSB+:ALS_STAMP_W] = stamp_s3_q;
@@ -207,6 +211,7 @@ module als_frm_form (
   reg [2:0] dat2_s4_q;
   reg [2:0] first2_s4_q;
   reg [2:0] last2_s4_q;
+  reg [2:0] ed2_s4_q;
   reg first_s4_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -223,6 +228,7 @@ module als_frm_form (
       dat2_s4_q <= 3'd0;
       first2_s4_q <= 3'd0;
       last2_s4_q <= 3'd0;
+      ed2_s4_q <= 3'd0;
       first_s4_q <= 1'b0;
     end else begin
       slot_vld_s4_q <= slot_vld_s3_q | {2'b00, close_s3_q};
@@ -237,6 +243,7 @@ module als_frm_form (
       dat2_s4_q <= dat2_s3_i;
       first2_s4_q <= first2_s3_i;
       last2_s4_q <= last2_s3_i;
+      ed2_s4_q <= ed2_s3_i;
       first_s4_q <= first_s3_q;
     end
   end
@@ -267,6 +274,7 @@ module als_frm_form (
       entry_s4[e*ENTRY_W+ENTRY_LAST] = last2_s4_q[e];
       entry_s4[e*ENTRY_W+ENTRY_KB] = kb2_s4_i[e];
       entry_s4[e*ENTRY_W+ENTRY_KV] = kv2_s4_i[e];
+      entry_s4[e*ENTRY_W+ENTRY_ED] = ed2_s4_q[e];
     end
   end
 
@@ -338,6 +346,7 @@ module als_frm_form (
           cur[ALS_SR_LAST2] = entry[ENTRY_LAST];
           cur[ALS_SR_KB2] = entry[ENTRY_KB];
           cur[ALS_SR_KV2] = entry[ENTRY_KV];
+          cur[ALS_SR_ED2] = entry[ENTRY_ED];
           cur[ALS_SR_Y2_LSB+:ALS_Y_W] = entry[ENTRY_Y+:ALS_Y_W];
           take_num = take_num + 1'b1;
         end else begin
@@ -361,6 +370,7 @@ module als_frm_form (
       cur[ALS_SR_LAST2] = entry[ENTRY_LAST];
       cur[ALS_SR_KB2] = entry[ENTRY_KB];
       cur[ALS_SR_KV2] = entry[ENTRY_KV];
+      cur[ALS_SR_ED2] = entry[ENTRY_ED];
       cur[ALS_SR_Y2_LSB+:ALS_Y_W] = entry[ENTRY_Y+:ALS_Y_W];
       rec_out[ALS_SR_W+:ALS_SR_W] = rec_s5_q[0+:ALS_SR_W];
       rec_out[0+:ALS_SR_W] = cur;

@@ -3,10 +3,10 @@ module als_frm_step (
     input wire rst_n,
 
     input wire [  2:0] rec_vld_s5_i,
-    input wire [140:0] rec_s5_i,
+    input wire [146:0] rec_s5_i,
 
     output reg  [ 1:0] frm_step_vld_o,
-    output reg  [93:0] frm_step_o,
+    output reg  [97:0] frm_step_o,
     output wire [ 1:0] pop_num_o,
     output wire        pad_busy_o
 );

@@ -96,7 +96,13 @@ localparam integer ALS_SR_STAMP_LSB = 19;
 localparam integer ALS_SR_CTL_W = 31;
 localparam integer ALS_SR_Y1_LSB = 31;
 localparam integer ALS_SR_Y2_LSB = 39;
-localparam integer ALS_SR_W = 47;
+localparam integer ALS_SR_ED1 = 47;
+localparam integer ALS_SR_ED2 = 48;
+localparam integer ALS_SR_W = 49;
+// samples and early decisions, which wait in the alignment fifo while a pass holds the step
+localparam integer ALS_SR_HI_W = ALS_SR_W - ALS_SR_CTL_W;
+// part of the record held in a pass's step buffers
+localparam integer ALS_SR_BUF_W = ALS_SR_ED1;
 
 // detector
 localparam integer ALS_STATES = 16;
@@ -105,6 +111,7 @@ localparam integer ALS_BM_W = 9;
 localparam integer ALS_LLR_W = 14;
 localparam integer ALS_WIN = 64;
 localparam integer ALS_WARM = 32;
+localparam integer ALS_WARM_PEN_W = 6;
 localparam integer ALS_DET_LAT = 186;
 
 // output

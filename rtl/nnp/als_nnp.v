@@ -6,7 +6,7 @@ module als_nnp (
     input wire [61:0] det_rec_i,
     input wire [27:0] det_llr1_i,
     input wire [27:0] det_llr2_i,
-    input wire [31:0] frm_al1_y_i,
+    input wire [35:0] frm_al1_y_i,
 
     input wire [3215:0] csr_nn0_i,
     input wire [3215:0] csr_nn1_i,
@@ -14,7 +14,7 @@ module als_nnp (
     input wire [  15:0] csr_nns1_i,
 
     output wire [ 1:0] nnp_step_vld_o,
-    output wire [93:0] nnp_step_o,
+    output wire [97:0] nnp_step_o,
     output wire        nnp_busy_o
 );
 
@@ -25,7 +25,7 @@ module als_nnp (
   // window
   wire [1:0] win_vld;
   wire [2*ALS_SR_CTL_W-1:0] win_rec;
-  wire [4*ALS_Y_W-1:0] win_y;
+  wire [2*ALS_SR_HI_W-1:0] win_y;
   wire [2*X_W-1:0] win_x;
   wire win_busy;
 
@@ -59,7 +59,7 @@ module als_nnp (
           .rst_n    (rst_n),
           .vld_i    (win_vld[n]),
           .rec_i    (win_rec[n*ALS_SR_CTL_W+:ALS_SR_CTL_W]),
-          .y_i      (win_y[n*2*ALS_Y_W+:2*ALS_Y_W]),
+          .y_i      (win_y[n*ALS_SR_HI_W+:ALS_SR_HI_W]),
           .x_i      (win_x[n*X_W+:X_W]),
           .csr_nn0_i(csr_nn0_i),
           .csr_nn1_i(csr_nn1_i),

@@ -4,7 +4,7 @@ module als_nnp_lane (
 
     input wire         vld_i,
     input wire [ 30:0] rec_i,
-    input wire [ 15:0] y_i,
+    input wire [ 17:0] y_i,
     input wire [159:0] x_i,
 
     input wire [3215:0] csr_nn0_i,
@@ -13,7 +13,7 @@ module als_nnp_lane (
     input wire [  11:0] shift1_i,
 
     output wire        vld_o,
-    output wire [46:0] step_o,
+    output wire [48:0] step_o,
     output wire        busy_o
 );
 
@@ -130,7 +130,7 @@ module als_nnp_lane (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // record and samples of the step alongside the perceptron
+  // record, samples and early decisions of the step alongside the perceptron
   reg [DEPTH*ALS_SR_W-1:0] step_q;
   always @(posedge clk) begin
     step_q <= {step_q[0+:(DEPTH-1)*ALS_SR_W], y_i, rec_i};
@@ -154,7 +154,7 @@ module als_nnp_lane (
       (diff2[ALS_Y_W:ALS_Y_W-1] == 2'b10) ? ALS_Y_MIN : diff2[ALS_Y_W-1:0];
 
   assign vld_o  = vld_est;
-  assign step_o = {clean2, clean1, step[0+:ALS_SR_CTL_W]};
+  assign step_o = {step[ALS_SR_ED1+:2], clean2, clean1, step[0+:ALS_SR_CTL_W]};
   assign busy_o = busy_l1 || (|busy_h) || busy_est;
 
 endmodule

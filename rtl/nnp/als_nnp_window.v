@@ -6,26 +6,26 @@ module als_nnp_window (
     input wire [61:0] det_rec_i,
     input wire [27:0] det_llr1_i,
     input wire [27:0] det_llr2_i,
-    input wire [31:0] frm_al1_y_i,
+    input wire [35:0] frm_al1_y_i,
 
     input wire [3:0] llr_shift0_i,
     input wire [3:0] llr_shift1_i,
 
     output wire [  1:0] win_vld_o,
     output wire [ 61:0] win_rec_o,
-    output wire [ 31:0] win_y_o,
+    output wire [ 35:0] win_y_o,
     output wire [319:0] win_x_o,
     output wire         win_busy_o
 );
 
   `include "als_defs.vh"
 
-  // place layout: valid, record, samples, llrs
+  // place layout: valid, record, samples and early decisions, llrs
   localparam integer PL_VLD = 0;
   localparam integer PL_REC = 1;
   localparam integer PL_Y1 = PL_REC + ALS_SR_CTL_W;
   localparam integer PL_Y2 = PL_Y1 + ALS_Y_W;
-  localparam integer PL_L1 = PL_Y2 + ALS_Y_W;
+  localparam integer PL_L1 = PL_Y1 + ALS_SR_HI_W;
   localparam integer PL_L2 = PL_L1 + ALS_LLR_W;
   localparam integer PL_W = PL_L2 + ALS_LLR_W;
   localparam integer X_W = ALS_NN_IN * ALS_NN_ACT_W;
@@ -100,14 +100,14 @@ module als_nnp_window (
   wire [PL_W-1:0] arr0 = {
     det_llr2_i[0+:ALS_LLR_W],
     det_llr1_i[0+:ALS_LLR_W],
-    frm_al1_y_i[0+:2*ALS_Y_W],
+    frm_al1_y_i[0+:ALS_SR_HI_W],
     det_rec_i[0+:ALS_SR_CTL_W],
     vld0
   };
   wire [PL_W-1:0] arr1 = {
     det_llr2_i[ALS_LLR_W+:ALS_LLR_W],
     det_llr1_i[ALS_LLR_W+:ALS_LLR_W],
-    frm_al1_y_i[2*ALS_Y_W+:2*ALS_Y_W],
+    frm_al1_y_i[ALS_SR_HI_W+:ALS_SR_HI_W],
     det_rec_i[ALS_SR_CTL_W+:ALS_SR_CTL_W],
     vld1
   };
@@ -142,7 +142,7 @@ module als_nnp_window (
 
   reg [1:0] vld_q;
   reg [2*ALS_SR_CTL_W-1:0] rec_q;
-  reg [4*ALS_Y_W-1:0] y_q;
+  reg [2*ALS_SR_HI_W-1:0] y_q;
   reg [2*X_W-1:0] x_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -155,7 +155,7 @@ module als_nnp_window (
 
   always @(posedge clk) begin
     rec_q <= {mid1[PL_REC+:ALS_SR_CTL_W], mid0[PL_REC+:ALS_SR_CTL_W]};
-    y_q   <= {mid1[PL_Y1+:2*ALS_Y_W], mid0[PL_Y1+:2*ALS_Y_W]};
+    y_q   <= {mid1[PL_Y1+:ALS_SR_HI_W], mid0[PL_Y1+:ALS_SR_HI_W]};
     x_q   <= {window_x(win1, shift1), window_x(win0, shift0)};
   end
 

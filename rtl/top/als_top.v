@@ -80,6 +80,7 @@ module als_top (
   wire [63:0] csr_tgt0;
   wire [63:0] csr_tgt1;
   wire [3:0] csr_bm_shift;
+  wire [ALS_WARM_PEN_W-1:0] csr_warm_pen;
   wire [9:0] csr_latency;
   wire [7:0] csr_llr_scale;
 
@@ -130,7 +131,7 @@ module als_top (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] frm_al1_vld;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [31:0] frm_al1_y;
+  wire [2*ALS_SR_HI_W-1:0] frm_al1_y;
   wire [1:0] nnp_step_vld;
   wire [2*ALS_SR_W-1:0] nnp_step;
   wire nnp_busy;
@@ -219,6 +220,7 @@ module als_top (
       .csr_tgt0_o      (csr_tgt0),
       .csr_tgt1_o      (csr_tgt1),
       .csr_bm_shift_o  (csr_bm_shift),
+      .csr_warm_pen_o  (csr_warm_pen),
       .csr_latency_o   (csr_latency),
       .csr_llr_scale_o (csr_llr_scale),
       .csr_nn0_o       (csr_nn0),
@@ -397,6 +399,7 @@ module als_top (
       .step_vld_i    (frm_step_vld),
       .step_i        (frm_step),
       .csr_bm_shift_i(csr_bm_shift),
+      .csr_warm_pen_i(csr_warm_pen),
       .csr_tgt0_i    (csr_tgt0),
       .csr_tgt1_i    (csr_tgt1),
       .det_vld_o     (det_vld),
@@ -429,6 +432,7 @@ module als_top (
       .step_vld_i    (nnp_step_vld),
       .step_i        (nnp_step),
       .csr_bm_shift_i(csr_bm_shift),
+      .csr_warm_pen_i(csr_warm_pen),
       .csr_tgt0_i    (csr_tgt0),
       .csr_tgt1_i    (csr_tgt1),
       .det_vld_o     (det2_vld),
