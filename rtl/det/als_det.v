@@ -3,9 +3,10 @@ module als_det (
     input wire rst_n,
 
     input wire [ 1:0] step_vld_i,
-    input wire [93:0] step_i,
+    input wire [97:0] step_i,
 
     input wire [ 3:0] csr_bm_shift_i,
+    input wire [ 5:0] csr_warm_pen_i,
     input wire [63:0] csr_tgt0_i,
     input wire [63:0] csr_tgt1_i,
 
@@ -48,11 +49,14 @@ module als_det (
   // step buffer and record queue, even steps in one half and odd steps in the other
   // at full arrival the backward unit reads a window's first word at most one cycle before it is
   // overwritten, so no start condition may gain a cycle of delay.
+  // the early decisions are used at intake only, so the buffers hold the rest of the record
+  wire [ALS_SR_BUF_W-1:0] buf0 = rec0[ALS_SR_BUF_W-1:0];
+  wire [ALS_SR_BUF_W-1:0] buf1 = rec1[ALS_SR_BUF_W-1:0];
   wire sb_even_en = odd_start ? vld1 : vld0;
   wire [7:0] sb_even_addr = odd_start ? sb_word_up : sb_word_q;
-  wire [ALS_SR_W-1:0] sb_even_data = odd_start ? rec1 : rec0;
+  wire [ALS_SR_BUF_W-1:0] sb_even_data = odd_start ? buf1 : buf0;
   wire sb_odd_en = odd_start ? vld0 : vld1;
-  wire [ALS_SR_W-1:0] sb_odd_data = odd_start ? rec0 : rec1;
+  wire [ALS_SR_BUF_W-1:0] sb_odd_data = odd_start ? buf0 : buf1;
   wire [7:0] rq_even_addr = odd_start ? arr_cnt_up[8:1] : arr_cnt_q[8:1];
   wire [7:0] rq_odd_addr = arr_cnt_q[8:1];
 
@@ -111,6 +115,81 @@ module als_det (
     end
   end
 
+  // early-decision state before each step, padding counted as a normal step
+  function automatic [3:0] ed_next;
+    input [3:0] state;
+    input [ALS_SR_W-1:0] rec;
+    reg a;
+    reg b;
+    begin
+      a = rec[ALS_SR_ED1];
+      b = rec[ALS_SR_ED2];
+      case (rec[ALS_SR_TYPE_LSB+:2])
+        ALS_ST_SLIP2: ed_next = {state[3], state[2], b, state[1]};
+        ALS_ST_SLIP1: ed_next = {a, state[3], state[1], state[0]};
+        default: ed_next = {a, state[3], b, state[1]};
+      endcase
+    end
+  endfunction
+
+  reg [3:0] ed_state_q;
+  wire [3:0] ed_before0 = sor0 ? 4'd0 : ed_state_q;
+  wire [3:0] ed_after0 = ed_next(ed_before0, rec0);
+  wire [3:0] ed_before1 = sor1 ? 4'd0 : ed_after0;
+  wire [3:0] ed_after1 = ed_next(ed_before1, rec1);
+
+  // state after position 31 of every block of 64 steps, which starts the forward warm-up of the next
+  // window and the backward warm-up of the previous one
+  reg [3:0] ed_block_q;
+  reg block_first_q;
+  reg block_ahead_q;
+  wire block0 = vld0 && (pos0 == 6'd0);
+  wire block1 = vld1 && (pos1 == 6'd0);
+  wire keep0 = vld0 && (pos0 == 6'd31);
+  wire keep1 = vld1 && (pos1 == 6'd31);
+  wire [3:0] ed_keep = keep1 ? ed_after1 : ed_after0;
+  wire warm_bwd_wr = (keep0 || keep1) && !block_first_q;
+  wire warm_bwd_engine = block_ahead_q ? last_engine_q : !last_engine_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ed_state_q <= 4'd0;
+      ed_block_q <= 4'd0;
+      block_first_q <= 1'b0;
+      block_ahead_q <= 1'b0;
+    end else begin
+      if (vld1) begin
+        ed_state_q <= ed_after1;
+      end else if (vld0) begin
+        ed_state_q <= ed_after0;
+      end
+      if (keep0 || keep1) begin
+        ed_block_q <= ed_keep;
+      end
+      if (block1) begin
+        block_first_q <= sor1;
+        block_ahead_q <= eor_before1;
+      end else if (block0) begin
+        block_first_q <= sor0;
+        block_ahead_q <= eor_before0;
+      end
+    end
+  end
+
+  // start penalty, held here next to the engines
+  reg [ALS_WARM_PEN_W-1:0] warm_pen_q;
+  reg [ALS_WARM_PEN_W+1:0] warm_pen3_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warm_pen_q  <= {ALS_WARM_PEN_W{1'b0}};
+      warm_pen3_q <= {(ALS_WARM_PEN_W + 2) {1'b0}};
+    end else begin
+      warm_pen_q  <= csr_warm_pen_i;
+      warm_pen3_q <= {2'b00, csr_warm_pen_i} + {1'b0, csr_warm_pen_i, 1'b0};
+    end
+  end
+
   // cycle parity, engine 0 starts its units on even cycles and engine 1 on odd ones
   reg phase_q;
 
@@ -162,35 +241,40 @@ module als_det (
       als_det_engine #(
           .ENGINE(e)
       ) u_engine (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .phase_i         (phase_q),
-          .desc_push_i     (push && (next_engine_q == e[0])),
-          .desc_s0_i       (push_s0),
-          .desc_word_i     (push_word),
-          .desc_first_i    (push_first),
-          .desc_last_i     (push_last),
-          .desc_mark_last_i(mark_last && (last_engine_q == e[0])),
-          .arrived_i       (arr_cnt_q),
-          .bu_turn_i       (bu_turn_q == e[0]),
-          .bu_gap_ok_i     (bu_gap_ok[e]),
-          .bu_start_o      (bu_start[e]),
-          .bu_last_o       (bu_last[e]),
-          .acq_rd_en_o     (rd_en[e]),
-          .acq_rd_addr_o   (rd_addr[e*8+:8]),
-          .acq_rd_data_i   (rd_data[0+:94]),
-          .fu_rd_en_o      (rd_en[2+e]),
-          .fu_rd_addr_o    (rd_addr[(2+e)*8+:8]),
-          .fu_rd_data_i    (rd_data[94+:94]),
-          .bu_rd_en_o      (rd_en[4+e]),
-          .bu_rd_addr_o    (rd_addr[(4+e)*8+:8]),
-          .bu_rd_data_i    (rd_data[188+:94]),
-          .csr_bm_shift_i  (csr_bm_shift_i),
-          .csr_tgt0_i      (csr_tgt0_i),
-          .csr_tgt1_i      (csr_tgt1_i),
-          .out_vld_o       (out_vld[e]),
-          .out_llr1_o      (out_llr1[e*28+:28]),
-          .out_llr2_o      (out_llr2[e*28+:28])
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .phase_i           (phase_q),
+          .desc_push_i       (push && (next_engine_q == e[0])),
+          .desc_s0_i         (push_s0),
+          .desc_word_i       (push_word),
+          .desc_first_i      (push_first),
+          .desc_last_i       (push_last),
+          .desc_mark_last_i  (mark_last && (last_engine_q == e[0])),
+          .desc_warm_fwd_i   (ed_block_q),
+          .desc_warm_bwd_wr_i(warm_bwd_wr && (warm_bwd_engine == e[0])),
+          .desc_warm_bwd_i   (ed_keep),
+          .arrived_i         (arr_cnt_q),
+          .bu_turn_i         (bu_turn_q == e[0]),
+          .bu_gap_ok_i       (bu_gap_ok[e]),
+          .bu_start_o        (bu_start[e]),
+          .bu_last_o         (bu_last[e]),
+          .acq_rd_en_o       (rd_en[e]),
+          .acq_rd_addr_o     (rd_addr[e*8+:8]),
+          .acq_rd_data_i     (rd_data[0+:94]),
+          .fu_rd_en_o        (rd_en[2+e]),
+          .fu_rd_addr_o      (rd_addr[(2+e)*8+:8]),
+          .fu_rd_data_i      (rd_data[94+:94]),
+          .bu_rd_en_o        (rd_en[4+e]),
+          .bu_rd_addr_o      (rd_addr[(4+e)*8+:8]),
+          .bu_rd_data_i      (rd_data[188+:94]),
+          .csr_bm_shift_i    (csr_bm_shift_i),
+          .csr_tgt0_i        (csr_tgt0_i),
+          .csr_tgt1_i        (csr_tgt1_i),
+          .warm_pen_i        (warm_pen_q),
+          .warm_pen3_i       (warm_pen3_q),
+          .out_vld_o         (out_vld[e]),
+          .out_llr1_o        (out_llr1[e*28+:28]),
+          .out_llr2_o        (out_llr2[e*28+:28])
       );
     end
   endgenerate

@@ -11,6 +11,9 @@ module als_det_engine #(
     input wire       desc_first_i,
     input wire       desc_last_i,
     input wire       desc_mark_last_i,
+    input wire [3:0] desc_warm_fwd_i,
+    input wire       desc_warm_bwd_wr_i,
+    input wire [3:0] desc_warm_bwd_i,
     input wire [9:0] arrived_i,
 
     input  wire bu_turn_i,
@@ -31,6 +34,8 @@ module als_det_engine #(
     input wire [ 3:0] csr_bm_shift_i,
     input wire [63:0] csr_tgt0_i,
     input wire [63:0] csr_tgt1_i,
+    input wire [ 5:0] warm_pen_i,
+    input wire [ 7:0] warm_pen3_i,
 
     output wire        out_vld_o,
     output wire [27:0] out_llr1_o,
@@ -48,6 +53,13 @@ module als_det_engine #(
   localparam [1:0] ACQ_WAIT = 2'd2;
   localparam [1:0] ACQ_BWD = 2'd3;
 
+  function automatic [2:0] ones;
+    input [3:0] bits;
+    begin
+      ones = {2'b00, bits[0]} + {2'b00, bits[1]} + {2'b00, bits[2]} + {2'b00, bits[3]};
+    end
+  endfunction
+
   function automatic [7:0] word_add;
     input [7:0] word;
     input [7:0] offset;
@@ -58,11 +70,13 @@ module als_det_engine #(
     end
   endfunction
 
-  // window descriptors
+  // window descriptors, with the early-decision states that start the warm-ups
   reg [SLOTS*CNT_W-1:0] desc_s0_q;
   reg [SLOTS*8-1:0] desc_word_q;
   reg [SLOTS-1:0] desc_first_q;
   reg [SLOTS-1:0] desc_last_q;
+  reg [SLOTS*4-1:0] desc_warm_fwd_q;
+  reg [SLOTS*4-1:0] desc_warm_bwd_q;
   reg [PTR_W-1:0] wr_ptr_q;
   reg [PTR_W-1:0] acq_ptr_q;
   reg [PTR_W-1:0] fu_ptr_q;
@@ -78,16 +92,22 @@ module als_det_engine #(
       desc_word_q <= {SLOTS * 8{1'b0}};
       desc_first_q <= {SLOTS{1'b0}};
       desc_last_q <= {SLOTS{1'b0}};
+      desc_warm_fwd_q <= {SLOTS * 4{1'b0}};
+      desc_warm_bwd_q <= {SLOTS * 4{1'b0}};
       wr_ptr_q <= {PTR_W{1'b0}};
     end else begin
       if (desc_mark_last_i) begin
         desc_last_q[wr_prev] <= 1'b1;
+      end
+      if (desc_warm_bwd_wr_i) begin
+        desc_warm_bwd_q[wr_prev*4+:4] <= desc_warm_bwd_i;
       end
       if (desc_push_i) begin
         desc_s0_q[wr_ptr_q[2:0]*CNT_W+:CNT_W] <= desc_s0_i;
         desc_word_q[wr_ptr_q[2:0]*8+:8] <= desc_word_i;
         desc_first_q[wr_ptr_q[2:0]] <= desc_first_i;
         desc_last_q[wr_ptr_q[2:0]] <= desc_last_i;
+        desc_warm_fwd_q[wr_ptr_q[2:0]*4+:4] <= desc_warm_fwd_i;
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
     end
@@ -146,6 +166,39 @@ module als_det_engine #(
             acq_ptr_q   <= acq_ptr_q + 1'b1;
           end
         end
+      endcase
+    end
+  end
+
+  // warm-up start metrics, the penalty times the state bits that differ from the early decisions
+  // A forward warm-up can only start from idle, so the state picks the descriptor field and the start
+  // conditions stay off this path.
+  reg [3:0] warm_state_q;
+  wire warm_fwd = (acq_state_q == ACQ_IDLE) && !acq_first;
+  wire [3:0] warm_fwd_state = desc_warm_fwd_q[acq_slot*4+:4];
+  wire [3:0] warm_bwd_state = desc_warm_bwd_q[acq_slot*4+:4];
+  wire [3:0] warm_state = warm_fwd ? warm_fwd_state : warm_bwd_state;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warm_state_q <= 4'd0;
+    end else if (acq_start) begin
+      warm_state_q <= warm_state;
+    end
+  end
+
+  reg [MW-1:0] warm_init;
+  integer m;
+  always @* begin
+    for (m = 0; m < ALS_STATES; m = m + 1) begin
+      case (ones(
+          m[3:0] ^ warm_state_q
+      ))
+        3'd0: warm_init[m*ALS_PM_W+:ALS_PM_W] = {ALS_PM_W{1'b0}};
+        3'd1: warm_init[m*ALS_PM_W+:ALS_PM_W] = {6'd0, warm_pen_i};
+        3'd2: warm_init[m*ALS_PM_W+:ALS_PM_W] = {5'd0, warm_pen_i, 1'b0};
+        3'd3: warm_init[m*ALS_PM_W+:ALS_PM_W] = {4'd0, warm_pen3_i};
+        default: warm_init[m*ALS_PM_W+:ALS_PM_W] = {4'd0, warm_pen_i, 2'b00};
       endcase
     end
   end
@@ -282,7 +335,7 @@ module als_det_engine #(
       .csr_bm_shift_i(csr_bm_shift_i),
       .csr_tgt0_i    (csr_tgt0_i),
       .csr_tgt1_i    (csr_tgt1_i),
-      .init_i        ({MW{1'b0}}),
+      .init_i        (warm_init),
       .acs_vld_o     (acq_acs_vld),
       .acs_last_o    (acq_acs_last),
       .acs_index_o   (acq_acs_index),

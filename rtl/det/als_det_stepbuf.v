@@ -27,7 +27,7 @@ module als_det_stepbuf (
       wire [7:0] rd_addr = rd_en1 ? rd_addr_i[(2*c+1)*8+:8] : rd_addr_i[2*c*8+:8];
 
       als_ram_1r1w #(
-          .WIDTH (ALS_SR_W),
+          .WIDTH (ALS_SR_BUF_W),
           .DEPTH (WORDS),
           .ADDR_W(8)
       ) u_even (
@@ -37,11 +37,11 @@ module als_det_stepbuf (
           .wr_data(wr0_data_i),
           .rd_en  (rd_en0 || rd_en1),
           .rd_addr(rd_addr),
-          .rd_data(rd_data_o[c*2*ALS_SR_W+:ALS_SR_W])
+          .rd_data(rd_data_o[c*2*ALS_SR_BUF_W+:ALS_SR_BUF_W])
       );
 
       als_ram_1r1w #(
-          .WIDTH (ALS_SR_W),
+          .WIDTH (ALS_SR_BUF_W),
           .DEPTH (WORDS),
           .ADDR_W(8)
       ) u_odd (
@@ -51,7 +51,7 @@ module als_det_stepbuf (
           .wr_data(wr1_data_i),
           .rd_en  (rd_en0 || rd_en1),
           .rd_addr(rd_addr),
-          .rd_data(rd_data_o[(c*2+1)*ALS_SR_W+:ALS_SR_W])
+          .rd_data(rd_data_o[(c*2+1)*ALS_SR_BUF_W+:ALS_SR_BUF_W])
       );
     end
   endgenerate

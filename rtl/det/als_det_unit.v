@@ -105,7 +105,7 @@ module als_det_unit #(
   reg data_even_q;
   reg data_bwd_q;
   reg [TAG_W-1:0] data_tag_q;
-  reg [ALS_SR_W-1:0] held_q;
+  reg [ALS_SR_BUF_W-1:0] held_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,9 +121,9 @@ module als_det_unit #(
     end
   end
 
-  wire [ALS_SR_W-1:0] word_lo = rd_data_i[0+:ALS_SR_W];
-  wire [ALS_SR_W-1:0] word_hi = rd_data_i[ALS_SR_W+:ALS_SR_W];
-  wire [ALS_SR_W-1:0] record = !data_even_q ? held_q : (data_bwd_q ? word_hi : word_lo);
+  wire [ALS_SR_BUF_W-1:0] word_lo = rd_data_i[0+:ALS_SR_BUF_W];
+  wire [ALS_SR_BUF_W-1:0] word_hi = rd_data_i[ALS_SR_BUF_W+:ALS_SR_BUF_W];
+  wire [ALS_SR_BUF_W-1:0] record = !data_even_q ? held_q : (data_bwd_q ? word_hi : word_lo);
 
   always @(posedge clk) begin
     if (data_vld_q && data_even_q) begin

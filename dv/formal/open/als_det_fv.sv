@@ -40,6 +40,7 @@ module als_det_fv #(
       .step_vld_i    (step_vld),
       .step_i        ({rec1, rec0}),
       .csr_bm_shift_i(4'd0),
+      .csr_warm_pen_i(6'd0),
       .csr_tgt0_i    (64'd0),
       .csr_tgt1_i    (64'd0),
       .det_vld_o     (det_vld),
