@@ -2,12 +2,12 @@ module als_det_cover (
     input logic        clk,
     input logic        rst_n,
     input logic [ 1:0] step_vld_i,
-    input logic [93:0] step_i,
+    input logic [97:0] step_i,
     input logic [ 5:0] pos0,
     input logic [ 5:0] pos1
 );
 
-  localparam int RecW = 47;
+  localparam int RecW = 49;
   localparam int SorBit = 7;
   localparam int Last1Bit = 11;
   localparam int Last2Bit = 14;

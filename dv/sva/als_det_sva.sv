@@ -125,7 +125,7 @@ module als_det_sva (
     input logic        clk,
     input logic        rst_n,
     input logic [ 1:0] step_vld_i,
-    input logic [93:0] step_i,
+    input logic [97:0] step_i,
     input logic [ 1:0] det_vld_o,
     input logic [61:0] det_rec_o,
     input logic        det_busy_o,
@@ -169,7 +169,7 @@ module als_det_sva (
         end
       end
       if (step_vld_i[0]) expected.push_back(step_i[30:0]);
-      if (step_vld_i[0] && step_vld_i[1]) expected.push_back(step_i[77:47]);
+      if (step_vld_i[0] && step_vld_i[1]) expected.push_back(step_i[79:49]);
       if (step_vld_i[0]) read_seen <= 1'b1;
     end
   end
@@ -287,7 +287,7 @@ module als_det_pass_sva #(
     input logic         clk,
     input logic         rst_n,
     input logic [  1:0] step_vld_i,
-    input logic [ 93:0] step_i,
+    input logic [ 97:0] step_i,
     input logic [  5:0] pos,
     input logic         eor_seen,
     input logic [  9:0] arr_cnt,
@@ -327,8 +327,8 @@ module als_det_pass_sva #(
   always_comb begin
     sor0 = step_i[SR_SOR];
     eor0 = step_i[SR_EOR];
-    sor1 = step_i[47+SR_SOR];
-    eor1 = step_i[47+SR_EOR];
+    sor1 = step_i[49+SR_SOR];
+    eor1 = step_i[49+SR_EOR];
     pos0 = sor0 ? 6'd0 : pos;
     tail0 = !sor0 && (tail || (pos == 6'd0 && eor_seen));
     done0 = started && tail && pos == 6'd32;
@@ -495,4 +495,117 @@ bind als_det als_det_pass_sva u_det_pass_sva (
     .bu_start    ({g_engine[1].u_engine.bu_start, g_engine[0].u_engine.bu_start}),
     .bu_slot     ({g_engine[1].u_engine.bu_slot, g_engine[0].u_engine.bu_slot}),
     .desc_s0     ({g_engine[1].u_engine.desc_s0_q, g_engine[0].u_engine.desc_s0_q})
+);
+
+// start metrics of every warm-up, from an early-decision state followed here over the arriving steps
+module als_det_warm_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  1:0] step_vld_i,
+    input logic [ 97:0] step_i,
+    input logic [  5:0] warm_pen,
+    input logic [  1:0] fwd_start,
+    input logic [  1:0] bwd_start,
+    input logic [  5:0] acq_slot,
+    input logic [159:0] desc_s0,
+    input logic [  1:0] load,
+    input logic [383:0] metric
+);
+
+  localparam int SR_W = 49;
+  localparam int SR_SOR = 7;
+  localparam int SR_ED1 = 47;
+  localparam int SR_ED2 = 48;
+  localparam int STATES = 16;
+  localparam int PM_W = 12;
+
+  // state after each arriving step, by arrival count modulo 1024 as the window descriptors count
+  logic [3:0] after_step[1024];
+  logic [3:0] state;
+  logic [9:0] count;
+
+  function automatic logic [3:0] advance(logic [3:0] d, logic [SR_W-1:0] rec);
+    logic a = rec[SR_ED1];
+    logic b = rec[SR_ED2];
+    case (rec[1:0])
+      2'd1: return {d[3], d[2], b, d[1]};
+      2'd2: return {a, d[3], d[1], d[0]};
+      default: return {a, d[3], b, d[1]};
+    endcase
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= '0;
+      count <= '0;
+    end else begin
+      automatic logic [3:0] d = state;
+      automatic logic [9:0] n = count;
+      for (int l = 0; l < 2; l++) begin
+        if (step_vld_i[l]) begin
+          automatic logic [SR_W-1:0] rec = step_i[l*SR_W+:SR_W];
+          if (rec[SR_SOR]) d = '0;
+          d = advance(d, rec);
+          after_step[n] <= d;
+          n++;
+        end
+      end
+      state <= d;
+      count <= n;
+    end
+  end
+
+  // the forward warm-up of the window at s0 starts from the state after step s0 - 33, the backward one
+  // from the state after step s0 + 95
+  logic [3:0] expected[2];
+  logic [1:0] check;
+
+  function automatic logic [PM_W-1:0] start_metric(int s, logic [3:0] d, logic [5:0] pen);
+    return PM_W'($countones(4'(s) ^ d) * int'(pen));
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check <= '0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        automatic logic [9:0] s0 = desc_s0[e*80+acq_slot[e*3+:3]*10+:10];
+        if (fwd_start[e]) expected[e] <= after_step[10'(s0-10'd33)];
+        if (bwd_start[e]) expected[e] <= after_step[10'(s0+10'd95)];
+        check[e] <= load[e];
+        if (check[e]) begin
+          for (int s = 0; s < STATES; s++) begin
+            a_warm_start :
+            assert (metric[e*192+s*PM_W+:PM_W] == start_metric(s, expected[e], warm_pen))
+            else
+              $error(
+                  "engine %0d warm-up starts state %0d at %0d, early-decision state %h gives %0d",
+                  e,
+                  s,
+                  metric[e*192+s*PM_W+:PM_W],
+                  expected[e],
+                  start_metric(
+                      s, expected[e], warm_pen
+                  )
+              );
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind als_det als_det_warm_sva u_det_warm_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .step_vld_i({step_vld_i[1] && step_vld_i[0], step_vld_i[0]}),
+    .step_i    (step_i),
+    .warm_pen  (csr_warm_pen_i),
+    .fwd_start ({g_engine[1].u_engine.fwd_start, g_engine[0].u_engine.fwd_start}),
+    .bwd_start ({g_engine[1].u_engine.bwd_start, g_engine[0].u_engine.bwd_start}),
+    .acq_slot  ({g_engine[1].u_engine.acq_slot, g_engine[0].u_engine.acq_slot}),
+    .desc_s0   ({g_engine[1].u_engine.desc_s0_q, g_engine[0].u_engine.desc_s0_q}),
+    .load      ({g_engine[1].u_engine.u_acq.start_dly_q[5], g_engine[0].u_engine.u_acq.start_dly_q[5]}),
+    .metric    ({g_engine[1].u_engine.u_acq.u_acs.metric_q, g_engine[0].u_engine.u_acq.u_acs.metric_q})
 );

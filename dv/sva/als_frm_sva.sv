@@ -29,7 +29,7 @@ module als_frm_sva (
     input logic [ 23:0] y2_s3,
     input logic         sor_s3,
     input logic [  2:0] rec_vld_s5,
-    input logic [140:0] rec_s5,
+    input logic [146:0] rec_s5,
     input logic         close_s5,
     input logic [  2:0] take_s5,
     input logic [  5:0] t2_s5,
@@ -41,7 +41,7 @@ module als_frm_sva (
     input logic [  3:0] step_queue_rd,
     input logic [  1:0] step_fly_num,
     input logic [  1:0] frm_step_vld_o,
-    input logic [ 93:0] frm_step_o,
+    input logic [ 97:0] frm_step_o,
     input logic [  1:0] det_vld_i,
     input logic [  1:0] al1_head_vld,
     input logic [  9:0] al1_wr_ptr,
@@ -52,7 +52,7 @@ module als_frm_sva (
     input logic [  1:0] cross_lead
 );
 
-  localparam int SR_W = 47;
+  localparam int SR_W = 49;
   localparam int FIFO_DEPTH = 512;
   localparam int FILL_LIMIT = FIFO_DEPTH - 6;
   localparam int T2_QUEUE_DEPTH = 4;
@@ -523,6 +523,21 @@ module als_frm_sva (
   a_close_step :
   assert property (!close_bad);
 
+  // early decisions only for the bits a step adds, and none for the bit of the closing step
+  function automatic logic ed_legal(logic [SR_W-1:0] rec);
+    logic [1:0] kind = rec[1:0];
+    logic ed1_none = kind == 2'd1 || kind == 2'd3 || rec[8];
+    logic ed2_none = kind == 2'd2 || kind == 2'd3;
+    return !(ed1_none && rec[47]) && !(ed2_none && rec[48]);
+  endfunction
+
+  a_step_early_decisions :
+  assert property (frm_step_vld_o[0] |-> ed_legal(
+      frm_step_o[0+:SR_W]
+  ) && (!frm_step_vld_o[1] || ed_legal(
+      frm_step_o[SR_W+:SR_W]
+  )));
+
 endmodule
 
 bind als_frm als_frm_sva u_als_frm_sva (
@@ -583,13 +598,13 @@ module als_frm_align_sva (
     input logic        clk,
     input logic        rst_n,
     input logic [ 1:0] step_vld,
-    input logic [93:0] step,
+    input logic [97:0] step,
     input logic [ 1:0] det_vld,
     input logic [61:0] det_rec,
     input logic [ 1:0] al1_pop
 );
 
-  localparam int SR_W = 47;
+  localparam int SR_W = 49;
   localparam int REC_W = 31;
   localparam int SOR = 7;
 

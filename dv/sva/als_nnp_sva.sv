@@ -4,7 +4,7 @@ module als_nnp_sva (
     input logic [ 1:0] det_vld_i,
     input logic [61:0] det_rec_i,
     input logic [ 1:0] nnp_step_vld_o,
-    input logic [93:0] nnp_step_o,
+    input logic [97:0] nnp_step_o,
     input logic        nnp_busy_o
 );
 
@@ -12,7 +12,7 @@ module als_nnp_sva (
 
   localparam int LAT = ALS_NNP_LAT;
   localparam int REC_W = 31;
-  localparam int STEP_W = 47;
+  localparam int STEP_W = 49;
   localparam logic [1:0] PAD = 2'd3;
 
   typedef struct {
