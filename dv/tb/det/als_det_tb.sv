@@ -8,6 +8,8 @@ module als_det_tb;
   localparam int WIN = 64;
   localparam int WARM = 32;
   localparam int BM_SHIFT = 4;
+  localparam int WARM_PEN = 16;
+  localparam int REC_W = 49;
   localparam int DRAIN_LIMIT = 3000;
   localparam int REPORT_LIMIT = 10;
 
@@ -28,9 +30,13 @@ module als_det_tb;
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
   logic [ 1:0] step_vld_i = '0;
-  logic [93:0] step_i = '0;
+  logic [97:0] step_i = '0;
   logic [ 3:0] csr_bm_shift_i = 4'(BM_SHIFT);
   int          bm_shift = BM_SHIFT;
+  logic [ 5:0] csr_warm_pen_i = 6'(WARM_PEN);
+  int          warm_pen = WARM_PEN;
+  // chance in 64 that an early decision differs from the written bit
+  int          early_flip = 0;
   logic [63:0] csr_tgt0_i = '0;
   logic [63:0] csr_tgt1_i = '0;
   wire  [ 1:0] det_vld_o;
@@ -45,6 +51,7 @@ module als_det_tb;
       .step_vld_i    (step_vld_i),
       .step_i        (step_i),
       .csr_bm_shift_i(csr_bm_shift_i),
+      .csr_warm_pen_i(csr_warm_pen_i),
       .csr_tgt0_i    (csr_tgt0_i),
       .csr_tgt1_i    (csr_tgt1_i),
       .det_vld_o     (det_vld_o),
@@ -120,7 +127,7 @@ module als_det_tb;
   endfunction
 
   // stimulus and expected results, one entry per step over the whole test
-  logic [46:0] records[$];
+  logic [REC_W-1:0] records[$];
   int expect_llr1[$];
   int expect_llr2[$];
   int written_a[$];
@@ -154,7 +161,7 @@ module als_det_tb;
     int e2;
     int y1;
     int y2;
-    logic [46:0] rec;
+    logic [REC_W-1:0] rec;
 
     read_starts.push_back(first);
     for (int i = 0; i < real_steps; i++) begin
@@ -190,6 +197,8 @@ module als_det_tb;
       rec[30:19] = 12'(stamp);
       rec[38:31] = 8'(y1);
       rec[46:39] = 8'(y2);
+      if (kind != ST_SLIP2) rec[47] = 1'(a ^ int'(pick(0, 63) < early_flip));
+      if (kind != ST_SLIP1) rec[48] = 1'(b ^ int'(pick(0, 63) < early_flip));
       stamp = stamp + pick(0, 1);
       records.push_back(rec);
       written_a.push_back(kind == ST_SLIP2 ? -1 : a);
@@ -218,8 +227,9 @@ module als_det_tb;
     // reference model of the pass, one read at a time
     model = als_mdl_det_create();
     for (int i = first; i < records.size(); i++) begin
-      als_mdl_det_push(model, int'(records[i][31:0]), int'({17'd0, records[i][46:32]}));
+      als_mdl_det_push(model, int'(records[i][31:0]), int'({15'd0, records[i][48:32]}));
     end
+    als_mdl_det_warm(model, warm_pen);
     als_mdl_det_finish(model, bm_shift, bank_target[0][31:0], bank_target[0][63:32],
                        bank_target[1][31:0], bank_target[1][63:32]);
     for (int i = 0; i < total; i++) begin
@@ -282,7 +292,7 @@ module als_det_tb;
       step_i = '0;
       for (int l = 0; l < lanes; l++) begin
         step_vld_i[l] = 1'b1;
-        step_i[47*l+:47] = records[next];
+        step_i[REC_W*l+:REC_W] = records[next];
         arrival.push_back(cycle);
         next++;
       end
@@ -375,53 +385,69 @@ module als_det_tb;
         sample_mode = SAMPLE_CLEAN;
         sign_check  = 1'b1;
         drive_mode  = DRIVE_GAPS;
+        warm_pen    = 63;
         for (int r = 0; r < 5; r++)
         make_read(pick(100, 700), SAMPLE_CLEAN, 12, 2, none_index, none_kind);
       end
       "noisy_full": begin
+        warm_pen   = pick(0, 63);
+        early_flip = 8;
         for (int r = 0; r < 8; r++)
         make_read(pick(1, 900), SAMPLE_NOISY, 16, 2, none_index, none_kind);
       end
       "random_samples": begin
         sample_mode = SAMPLE_RANDOM;
         bm_shift = pick(0, 8);
+        warm_pen = pick(0, 63);
+        early_flip = 32;
         for (int r = 0; r < 6; r++)
         make_read(pick(1, 700), SAMPLE_RANDOM, 16, 2, none_index, none_kind);
       end
       "gaps": begin
         drive_mode = DRIVE_GAPS;
         bm_shift   = pick(2, 6);
+        warm_pen   = 63;
+        early_flip = 16;
         for (int r = 0; r < 8; r++)
         make_read(pick(1, 900), SAMPLE_NOISY, 16, 2, none_index, none_kind);
       end
       "sparse": begin
         drive_mode = DRIVE_SPARSE;
+        early_flip = 8;
         for (int r = 0; r < 5; r++)
         make_read(pick(1, 500), SAMPLE_NOISY, 16, 2, none_index, none_kind);
       end
       "single_lane": begin
+        // all-zero warm-up starts, the detector without early decisions
         drive_mode = DRIVE_SINGLE;
+        warm_pen   = 0;
+        early_flip = 8;
         for (int r = 0; r < 4; r++)
         make_read(pick(1, 700), SAMPLE_NOISY, 16, 0, none_index, none_kind);
       end
       "short_reads": begin
+        early_flip = 8;
         for (int r = 0; r < 24; r++)
         make_read(pick(1, 130), SAMPLE_NOISY, 16, 0, none_index, none_kind);
       end
       "reset_mid": begin
         // a read cut by reset part way through its second window, then clean reads from the
         // first cycle after reset
+        early_flip = 8;
         make_read(500, SAMPLE_NOISY, 16, 0, none_index, none_kind);
         cut_at = 150;
       end
       "long_read": begin
+        early_flip = 8;
         make_read(6000, SAMPLE_NOISY, 16, 0, none_index, none_kind);
       end
       "slip_places", "slip_places_gaps": begin
         if (test_name == "slip_places_gaps") drive_mode = DRIVE_GAPS;
+        warm_pen = 63;
+        early_flip = 16;
         // mid-window, either side of a window boundary, inside both warm-ups, and as the last real step
         index = '{30, 63, 80, 100, 128, 160, 191, 230};
-        kind  = '{ST_SLIP2, ST_SLIP1, ST_SLIP2, ST_SLIP1, ST_SLIP2, ST_SLIP1, ST_SLIP2, ST_SLIP1};
+        kind = '{ST_SLIP2, ST_SLIP1, ST_SLIP2, ST_SLIP1, ST_SLIP2, ST_SLIP1, ST_SLIP2, ST_SLIP1};
         make_read(260, SAMPLE_NOISY, 0, 0, index, kind);
         index = '{0, 64, 120, 199};
         kind  = '{ST_SLIP1, ST_SLIP2, ST_SLIP1, ST_SLIP2};
@@ -457,8 +483,9 @@ module als_det_tb;
 
     plan();
     csr_bm_shift_i = 4'(bm_shift);
-    $display("test %s seed %0d: %0d reads, %0d steps, bm shift %0d", test_name, seed, test_reads,
-             records.size(), bm_shift);
+    csr_warm_pen_i = 6'(warm_pen);
+    $display("test %s seed %0d: %0d reads, %0d steps, bm shift %0d, warm pen %0d", test_name, seed,
+             test_reads, records.size(), bm_shift, warm_pen);
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
