@@ -74,6 +74,8 @@ void als_mdl_det_run2(const int *rec_lo, const int *rec_hi, int n, int bm_shift,
 void *als_mdl_det_create(void);
 void als_mdl_det_free(void *d);
 void als_mdl_det_push(void *d, int rec_lo, int rec_hi);
+/* WARM_PEN of the handle's warm-ups, 0 until set; the array entry points run with 0 */
+void als_mdl_det_warm(void *d, int warm_pen);
 void als_mdl_det_finish(void *d, int bm_shift, unsigned tgt0_own, unsigned tgt0_cross, unsigned tgt1_own,
                         unsigned tgt1_cross);
 int als_mdl_det_get(void *d, int index, int *llr1, int *llr2);

@@ -39,7 +39,7 @@ void als_csr_reset(als_csr_t *r)
     r->frame = 0x12800040u;
     r->sync[0] = 0x1ACFFC1Du;
     r->sync[1] = 0x1ACFFC1Du;
-    r->det = 0x408u;
+    r->det = 0x00100408u;
     r->loop = 0x004B294Du;
     r->preeq = 0x00004000u;
     r->lms = 10;
@@ -477,7 +477,7 @@ void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t
         break;
     case 0x20:
         if (write)
-            r->det = data & 0xFFFu;
+            r->det = data & 0x003F0FFFu;
         *value = r->det;
         break;
     case 0x24:

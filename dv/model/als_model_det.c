@@ -90,6 +90,27 @@ static int next_state(int type, int s, int a, int b)
     return (a << 3) | (((s >> 3) & 1) << 2) | (b << 1) | ((s >> 1) & 1);
 }
 
+/* early-decision state after a step; padding moves as a normal step */
+static int early_next(const als_step_t *s)
+{
+    int type = step_type(s);
+    int a = (int)(s->hi >> SR_HI_ED1) & 1;
+    int b = (int)(s->hi >> SR_HI_ED2) & 1;
+
+    return next_state(type == ALS_ST_PAD ? ALS_ST_NORMAL : type, s->early_state, a, b);
+}
+
+/* warm-up start, each state charged WARM_PEN per bit that differs from the early decisions */
+static void warm_start(const als_det_t *d, int early, int *metric)
+{
+    int s;
+
+    for (s = 0; s < ALS_STATES; s++) {
+        int x = s ^ early;
+        metric[s] = d->warm_pen * ((x & 1) + (x >> 1 & 1) + (x >> 2 & 1) + (x >> 3 & 1));
+    }
+}
+
 /* branch list of one step: state, bits, next state, metric */
 typedef struct {
     int count;
@@ -289,9 +310,10 @@ static void run_window(als_det_t *d, long w)
     long n;
     int s;
 
-    /* forward, with warm-up from all-zero metrics past window 0 */
+    /* forward, with warm-up from the early decisions past window 0 */
     memset(alpha, 0, sizeof(alpha));
     if (w > 0) {
+        warm_start(d, d->steps[base - ALS_WARM].early_state, alpha);
         for (n = base - ALS_WARM; n < base; n++) {
             step_branches(&d->steps[n], d->bm_shift, &br);
             forward(d, &br, alpha, next);
@@ -306,7 +328,7 @@ static void run_window(als_det_t *d, long w)
     }
 
     /* backward warm-up over the next 32 steps */
-    memset(beta, 0, sizeof(beta));
+    warm_start(d, early_next(&d->steps[base + ALS_WIN + ALS_WARM - 1]), beta);
     for (n = base + ALS_WIN + ALS_WARM - 1; n >= base + ALS_WIN; n--) {
         step_branches(&d->steps[n], d->bm_shift, &br);
         backward(d, &br, beta, next);
@@ -363,6 +385,7 @@ void als_det_clear(als_det_t *d)
     d->count = 0;
     d->next_window = 0;
     d->closed = 0;
+    d->early_state = 0;
 }
 
 void als_det_push(als_det_t *d, const als_step_t *step)
@@ -373,7 +396,10 @@ void als_det_push(als_det_t *d, const als_step_t *step)
         d->cap = d->cap ? 2 * d->cap : 4096;
         d->steps = (als_step_t *)realloc(d->steps, (size_t)d->cap * sizeof(als_step_t));
     }
-    d->steps[d->count++] = *step;
+    d->steps[d->count] = *step;
+    d->steps[d->count].early_state = d->early_state;
+    d->early_state = early_next(&d->steps[d->count]);
+    d->count++;
 }
 
 void als_det_process(als_det_t *d)
@@ -397,6 +423,7 @@ void als_det_close(als_det_t *d)
     d->closed = 1;
     d->count = 0;
     d->next_window = 0;
+    d->early_state = 0;
 }
 
 /* unit entry points */
@@ -427,7 +454,7 @@ void als_mdl_det_push(void *h, int rec_lo, int rec_hi)
     }
     memset(&s, 0, sizeof(s));
     s.lo = (uint32_t)rec_lo;
-    s.hi = (uint32_t)rec_hi & 0x7fffu;
+    s.hi = (uint32_t)rec_hi & SR_HI_MASK;
     s.cycle = d->count;
     als_det_push(d, &s);
 }
@@ -445,6 +472,12 @@ void als_mdl_det_finish(void *h, int bm_shift, unsigned tgt0_own, unsigned tgt0_
     }
     d->bm_shift = bm_shift & 15;
     als_det_close(d);
+}
+
+void als_mdl_det_warm(void *h, int warm_pen)
+{
+    als_det_t *d = (als_det_t *)h;
+    d->warm_pen = warm_pen & ALS_DET_WARM_PEN_MASK;
 }
 
 int als_mdl_det_get(void *h, int index, int *llr1, int *llr2)

@@ -57,6 +57,7 @@ import "DPI-C" function void als_mdl_det_run2(input int rec_lo[`ALS_MDL_DET_MAX]
 import "DPI-C" function chandle als_mdl_det_create();
 import "DPI-C" function void als_mdl_det_free(input chandle d);
 import "DPI-C" function void als_mdl_det_push(input chandle d, input int rec_lo, input int rec_hi);
+import "DPI-C" function void als_mdl_det_warm(input chandle d, input int warm_pen);
 import "DPI-C" function void als_mdl_det_finish(input chandle d, input int bm_shift, input int unsigned tgt0_own,
                                                 input int unsigned tgt0_cross, input int unsigned tgt1_own,
                                                 input int unsigned tgt1_cross);

@@ -274,6 +274,11 @@ static void step_flags(als_step_t *s, int track, int flags, int kb, int kv)
         s->lo |= (uint32_t)kb << kbit | 1u << (kbit + 1);
 }
 
+static void step_early(als_step_t *s, int track, int bit)
+{
+    s->hi |= (uint32_t)(bit & 1) << (track ? SR_HI_ED2 : SR_HI_ED1);
+}
+
 /* Two steps issue per cycle from their stamp plus the issue depth on, lane 1 only with lane 0. */
 static int64_t step_issue(als_model_t *m, const als_step_t *s)
 {
@@ -395,6 +400,7 @@ static int pair_emit(als_model_t *m, const als_front_t *f, int64_t c, als_step_t
             pair_pop(p, &q);
             step_set(&steps[ns], ALS_ST_SLIP2, 0, d.bank, d.c, 0, q.y2);
             step_flags(&steps[ns], 1, q.flags, q.kb, q.kv);
+            step_early(&steps[ns], 1, q.early);
             last_step[1] = ns;
             last_data[1] = q.flags & FLAG_DATA;
             ns++;
@@ -402,11 +408,14 @@ static int pair_emit(als_model_t *m, const als_front_t *f, int64_t c, als_step_t
         if (d.kind == 2) {
             step_set(&steps[ns], ALS_ST_SLIP1, 0, d.bank, d.c, d.y1, 0);
             step_flags(&steps[ns], 0, d.flags1, d.kb1, d.kv1);
+            step_early(&steps[ns], 0, d.early1);
         } else {
             pair_pop(p, &q);
             step_set(&steps[ns], ALS_ST_NORMAL, d.bin, d.bank, d.c, d.y1, q.y2);
             step_flags(&steps[ns], 0, d.flags1, d.kb1, d.kv1);
             step_flags(&steps[ns], 1, q.flags, q.kb, q.kv);
+            step_early(&steps[ns], 0, d.early1);
+            step_early(&steps[ns], 1, q.early);
             last_step[1] = ns;
             last_data[1] = q.flags & FLAG_DATA;
             pair_lms(m, f, c, &d, &q);
@@ -432,6 +441,7 @@ static int read_end(als_model_t *m, int64_t c, int bank, als_step_t *steps, int 
         als_pair_step_t d = p->waiting[0];
         step_set(&steps[ns], ALS_ST_SLIP1, 0, d.bank, d.c, d.y1, 0);
         step_flags(&steps[ns], 0, d.flags1, d.kb1, d.kv1);
+        step_early(&steps[ns], 0, d.early1);
         last_step[0] = ns;
         last_data[0] = d.flags1 & FLAG_DATA;
         ns++;
@@ -442,6 +452,7 @@ static int read_end(als_model_t *m, int64_t c, int bank, als_step_t *steps, int 
         pair_pop(p, &q);
         step_set(&steps[ns], ALS_ST_SLIP2, 0, bank, c, 0, q.y2);
         step_flags(&steps[ns], 1, q.flags, q.kb, q.kv);
+        step_early(&steps[ns], 1, q.early);
         last_step[1] = ns;
         last_data[1] = q.flags & FLAG_DATA;
         ns++;
@@ -460,7 +471,8 @@ static int read_end(als_model_t *m, int64_t c, int bank, als_step_t *steps, int 
     }
 
     /* a step carries the y1 sample before its track-1 bit, so the last sample needs one more
-       track-1 slip step. The bit that step adds is never delivered. */
+       track-1 slip step. The bit that step adds is never delivered, and its early decision is 0
+       because its sample follows the read. */
     step_set(&steps[ns], ALS_ST_SLIP1, 0, bank, c, m->back_y1_prev, 0);
     steps[ns].lo |= 1u << SR_EOR;
     return ns + 1;
@@ -518,6 +530,7 @@ void als_frm_back(als_model_t *m, int64_t c)
         return;
     }
     m->det.bm_shift = (int)((m->csr.det >> 8) & 15);
+    m->det.warm_pen = (int)((m->csr.det >> ALS_DET_WARM_PEN_LSB) & ALS_DET_WARM_PEN_MASK);
     n = 2 * (c - f->c0);
     m->track[1].pre_entry = 0;
 
@@ -532,6 +545,7 @@ void als_frm_back(als_model_t *m, int64_t c)
         als_pair_sample_t q;
         int b = f->dec2[i] > 0;
         q.y2 = f->y2[i];
+        q.early = b;
         q.flags = framing(m, 1, b, c);
         known_bit(m, 1, q.flags, c, &q.kb, &q.kv);
         history_push(&m->track[1], b, q.kb, q.kv);
@@ -549,6 +563,7 @@ void als_frm_back(als_model_t *m, int64_t c)
         d.kind = d.k < 0 ? 0 : p->kind[d.k & 63];
         d.bin = d.k < 0 ? 8 : p->bin[d.k & 63];
         d.y1 = m->back_y1_prev;
+        d.early1 = a;
         d.flags1 = framing(m, 0, a, c);
         known_bit(m, 0, d.flags1, c, &d.kb1, &d.kv1);
         history_push(&m->track[0], a, d.kb1, d.kv1);

@@ -48,6 +48,15 @@
 #define SR_KV2 18
 #define SR_STAMP 19
 
+/* early decisions of the step's own bits, record bits 47 and 48, held in bits 15 and 16 of the high word */
+#define SR_HI_ED1 15
+#define SR_HI_ED2 16
+#define SR_HI_MASK 0x1FFFFu
+
+/* warm-up penalty, DET[21:16] */
+#define ALS_DET_WARM_PEN_LSB 16
+#define ALS_DET_WARM_PEN_MASK 63
+
 /* sticky bits */
 #define STK_SAT1 0
 #define STK_SAT2 1
@@ -108,6 +117,7 @@ typedef struct {
     uint32_t cross;
     int64_t cycle;
     int64_t arrive;
+    int early_state;
 } als_step_t;
 
 typedef struct {
@@ -140,6 +150,8 @@ typedef struct {
     long next_window;
     int closed;
     int bm_shift;
+    int warm_pen;
+    int early_state;
     int spread_max;
     long spread_errors;
     long llr_errors;
@@ -374,6 +386,7 @@ typedef struct {
     int flags;
     int kb;
     int kv;
+    int early;
 } als_pair_sample_t;
 
 typedef struct {
@@ -386,6 +399,7 @@ typedef struct {
     int flags1;
     int kb1;
     int kv1;
+    int early1;
 } als_pair_step_t;
 
 typedef struct {

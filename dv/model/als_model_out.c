@@ -131,7 +131,7 @@ void als_nnp_clean(const als_csr_t *r, const als_det_out_t *steps, long count, l
             y2 = (int)als_sat(rec_y2(o) - est[1], 8);
     }
     *lo = (o->lo & 0x7FFFFFFFu) | (uint32_t)(y1 & 1) << 31;
-    *hi = (uint32_t)((y1 & 255) >> 1) | (uint32_t)(y2 & 255) << 7;
+    *hi = (uint32_t)((y1 & 255) >> 1) | (uint32_t)(y2 & 255) << 7 | (o->hi & (1u << SR_HI_ED1 | 1u << SR_HI_ED2));
 }
 
 /* predictor window over the steps of one read as they leave pass 1 */
@@ -169,6 +169,7 @@ static void nnp_release(als_model_t *m, int all)
         else
             s.arrive = o->exit + 1 + ALS_NNP_LAT;
         m->det2.bm_shift = m->det.bm_shift;
+        m->det2.warm_pen = m->det.warm_pen;
         als_det_push(&m->det2, &s);
         m->nn_next++;
     }

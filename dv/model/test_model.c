@@ -755,7 +755,7 @@ static int capture_pass1(void *m, const unsigned *words, int records, int step0,
 /* Capture of 4096 steps from track-1 data bit 0, with known bits attached, and pass 1 repeated from it.
    On random data the warm-ups converge and the window position changes no LLR, so the repeat is also run
    on 1010 data, where it does. */
-static void capture_test(const bank_t *b, int pattern, int noiseless)
+static void capture_test(const bank_t *b, int pattern, int noiseless, int pen)
 {
     void *chan = als_chan_create(53);
     void *m = als_mdl_create();
@@ -799,6 +799,8 @@ static void capture_test(const bank_t *b, int pattern, int noiseless)
             int first = PREAMBLE + 32;
             als_mdl_kd_beat(m, t, als_chan_bit(chan, t, first + i) | als_chan_bit(chan, t, first + i + 1) << 1, i == 0);
         }
+    als_mdl_apb_write(m, 0x0020, 0x408u | (unsigned)pen << 16);
+    idle(m, 1);
     als_mdl_apb_write(m, 0x0004, 8);
     idle(m, 1);
     check((als_mdl_apb_read(m, 0x0008, &err) & 0x100u) != 0 && (als_mdl_apb_read(m, 0x0004, &err) & 8u) == 0,
@@ -873,7 +875,7 @@ static void capture_test(const bank_t *b, int pattern, int noiseless)
 }
 #else
 /* without the capture SRAM every access to its window is refused and arming does nothing */
-static void capture_test(const bank_t *b, int pattern, int noiseless)
+static void capture_test(const bank_t *b, int pattern, int noiseless, int pen)
 {
     static const int words[] = {0x8000, 0x8001, 0x8004, 0x8007, 0x9FF8, 0xC000, 0xFFFC, 0xFFFF};
     void *m = als_mdl_create();
@@ -884,6 +886,7 @@ static void capture_test(const bank_t *b, int pattern, int noiseless)
 
     (void)pattern;
     (void)noiseless;
+    (void)pen;
     install_bank(m, b);
     als_mdl_apb_write(m, 0x0004, 8);
     idle(m, 1);
@@ -918,7 +921,7 @@ static void register_test(void)
     check(als_mdl_apb_read(m, 0x0024, &err) == 0x004B294Du && err == 0, "LOOP reset value");
     check(als_mdl_apb_read(m, 0x0028, &err) == 0x00004000u && err == 0, "PREEQ reset value");
     check(als_mdl_apb_read(m, 0x0014, &err) == 0x12800040u && err == 0, "FRAME reset value");
-    check(als_mdl_apb_read(m, 0x0020, &err) == 0x408u && err == 0, "DET reset value");
+    check(als_mdl_apb_read(m, 0x0020, &err) == 0x00100408u && err == 0, "DET reset value");
     check(als_mdl_apb_read(m, 0x0010, &err) == 590u && err == 0, "LATENCY reset value");
     for (i = 1; i < 4; i++) {
         if (als_mdl_apb_read(m, i, &err) != 0x414C5301u || err)
@@ -930,6 +933,9 @@ static void register_test(void)
     als_mdl_apb_write(m, 0x0033, 0x5A);
     idle(m, 1);
     check(als_mdl_apb_read(m, 0x0030, &err) == 0x5Au, "address bits 1:0 ignored on writes");
+    als_mdl_apb_write(m, 0x0020, 0xFFFFFFFFu);
+    idle(m, 1);
+    check(als_mdl_apb_read(m, 0x0020, &err) == 0x003F0FFFu && err == 0, "DET holds LLR_SCALE, BM_SHIFT and WARM_PEN");
     als_mdl_apb_write(m, 0x2400 + 4 * 7 + 2, 0x000000F3u);
     idle(m, 1);
     als_mdl_apb_write(m, 0x2A00 + 4 * 33 + 1, 0x12345680u);
@@ -1559,7 +1565,9 @@ static void pass2_test(const bank_t *b, const char *nn_path)
     int record_errors = 0;
     int llr_errors = 0;
     int cleaned = 0;
+    int err;
     int i;
+    void *det;
 
     check(f != NULL, "perceptron bank loads");
     if (!f)
@@ -1616,10 +1624,15 @@ static void pass2_test(const bank_t *b, const char *nn_path)
         if (rec_y1(lo2[i], hi2[i]) != y1[i] || ((unsigned)hi2[i] >> 7 & 255u) != ((unsigned)hi1[i] >> 7 & 255u))
             cleaned++;
     }
-    als_mdl_det_run2(lo2, hi2, n2, 4, 0, 0, b->own, b->cross, d1, d2);
+    det = als_mdl_det_create();
+    als_mdl_det_warm(det, (int)(als_mdl_apb_read(m, 0x0020, &err) >> 16));
     for (i = 0; i < n2; i++)
-        if (d1[i] != llr2[i][0] || d2[i] != llr2[i][1])
+        als_mdl_det_push(det, lo2[i], hi2[i]);
+    als_mdl_det_finish(det, 4, 0, 0, b->own, b->cross);
+    for (i = 0; i < n2; i++)
+        if (!als_mdl_det_get(det, i, &d1[i], &d2[i]) || d1[i] != llr2[i][0] || d2[i] != llr2[i][1])
             llr_errors++;
+    als_mdl_det_free(det);
     printf("pass 2: %d steps, %d with cleaned samples, %d record and %d llr mismatches\n", n2, cleaned, record_errors,
            llr_errors);
     check(cleaned > n2 / 2, "the trained perceptron changes most samples");
@@ -1627,6 +1640,275 @@ static void pass2_test(const bank_t *b, const char *nn_path)
     check(llr_errors == 0, "pass-2 LLRs equal the detector pass alone on the cleaned steps");
     als_mdl_free(m);
     als_chan_free(chan);
+}
+
+/* Warm-ups from the early decisions, written out again from the rules of the detector: the early-decision
+   state before every step, a warm-up start of WARM_PEN per differing state bit, exact metrics, and each
+   metric taken relative to state 0 for the LLR sums. WARM_PEN 0 is the detector with zero warm-ups. */
+#define WARM_STEPS 40000
+
+static int warm_popcount(int x) { return (x & 1) + (x >> 1 & 1) + (x >> 2 & 1) + (x >> 3 & 1); }
+
+static int warm_next(int type, int s, int a, int b)
+{
+    if (type == 1)
+        return (s & 12) | b << 1 | (s >> 1 & 1);
+    if (type == 2)
+        return a << 3 | (s >> 3 & 1) << 2 | (s & 3);
+    return a << 3 | (s >> 3 & 1) << 2 | b << 1 | (s >> 1 & 1);
+}
+
+static int warm_wrap(long long x, int bits)
+{
+    long long m = 1LL << bits;
+    x &= m - 1;
+    return (int)(x >= m / 2 ? x - m : x);
+}
+
+static void reference_pass(const int *lo, const int *hi, int n, int bm_shift, const unsigned *own,
+                           const unsigned *cross, int pen, int *l1, int *l2)
+{
+    static int early[WARM_STEPS + 1];
+    static long long alpha[64][16];
+    int windows = (n - 32) / 64;
+    int i;
+    int w;
+
+    early[0] = 0;
+    for (i = 0; i < n; i++) {
+        int type = lo[i] & 3;
+        early[i + 1] = warm_next(type == 3 ? 0 : type, early[i], (unsigned)hi[i] >> 15 & 1, (unsigned)hi[i] >> 16 & 1);
+        l1[i] = 0;
+        l2[i] = 0;
+    }
+    for (w = 0; w < windows; w++) {
+        long long metric[16];
+        long long next[16];
+        int base = 64 * w;
+        int s;
+        int v;
+
+        for (s = 0; s < 16; s++)
+            metric[s] = w ? (long long)pen * warm_popcount(s ^ early[base - 32]) : 0;
+        for (i = w ? base - 32 : base; i < base + 64; i++) {
+            int type = lo[i] & 3;
+            int bank = (unsigned)lo[i] >> 6 & 1;
+            if (i >= base)
+                memcpy(alpha[i - base], metric, sizeof(metric));
+            for (s = 0; s < 16; s++)
+                next[s] = 1LL << 40;
+            for (s = 0; s < 16; s++)
+                for (v = 0; v < 4; v++) {
+                    int a = v >> 1;
+                    int b = v & 1;
+                    long long m;
+                    if ((type == 1 && a) || (type == 2 && b))
+                        continue;
+                    m = metric[s] + als_mdl_det_bm(lo[i], hi[i], bm_shift, own[bank], cross[bank], s, a, b);
+                    if (m < next[warm_next(type == 3 ? 0 : type, s, a, b)])
+                        next[warm_next(type == 3 ? 0 : type, s, a, b)] = m;
+                }
+            memcpy(metric, next, sizeof(metric));
+        }
+
+        for (s = 0; s < 16; s++)
+            metric[s] = (long long)pen * warm_popcount(s ^ early[base + 96]);
+        for (i = base + 95; i >= base; i--) {
+            int type = lo[i] & 3;
+            int bank = (unsigned)lo[i] >> 6 & 1;
+            long long best[2][2] = {{1LL << 40, 1LL << 40}, {1LL << 40, 1LL << 40}};
+            for (s = 0; s < 16; s++)
+                next[s] = 1LL << 40;
+            for (s = 0; s < 16; s++)
+                for (v = 0; v < 4; v++) {
+                    int a = v >> 1;
+                    int b = v & 1;
+                    int to = warm_next(type == 3 ? 0 : type, s, a, b);
+                    int bm;
+                    if ((type == 1 && a) || (type == 2 && b))
+                        continue;
+                    bm = als_mdl_det_bm(lo[i], hi[i], bm_shift, own[bank], cross[bank], s, a, b);
+                    if (metric[to] + bm < next[s])
+                        next[s] = metric[to] + bm;
+                    if (i < base + 64) {
+                        int sum = warm_wrap(alpha[i - base][s] - alpha[i - base][0] + bm + metric[to] - metric[0], 14);
+                        if (sum < best[0][a])
+                            best[0][a] = sum;
+                        if (sum < best[1][b])
+                            best[1][b] = sum;
+                    }
+                }
+            if (i < base + 64) {
+                l1[i] = type == 1 ? 0 : warm_wrap(best[0][0] - best[0][1], 14);
+                l2[i] = type == 2 ? 0 : warm_wrap(best[1][0] - best[1][1], 14);
+            }
+            memcpy(metric, next, sizeof(metric));
+        }
+    }
+}
+
+typedef struct {
+    int n;
+    int lo[WARM_STEPS];
+    int hi[WARM_STEPS];
+    int llr[WARM_STEPS][2];
+} warm_steps_t;
+
+/* one read at a WARM_PEN, with known bits, and its pass-1 and pass-2 steps */
+static int warm_read(const bank_t *b, int pattern, double snr_db, int pen, warm_steps_t *pass1, warm_steps_t *pass2)
+{
+    void *chan = als_chan_create(31);
+    void *m = als_mdl_create();
+    int bits = 24000;
+    int spread;
+    int t;
+    int i;
+
+    if (snr_db > 0)
+        als_chan_set(chan, "snr_db", snr_db);
+    else
+        als_chan_set(chan, "noiseless", 1);
+    als_chan_set(chan, "t2_offset", 5e-4);
+    for (t = 1; t <= 2; t++)
+        als_chan_write_sector(chan, t, PREAMBLE, SYNC_MARK, bits, pattern);
+    install_bank(m, b);
+    for (t = 1; t <= 2; t++)
+        for (i = 0; i < bits; i += 2) {
+            int first = PREAMBLE + 32;
+            als_mdl_kd_beat(m, t, als_chan_bit(chan, t, first + i) | als_chan_bit(chan, t, first + i + 1) << 1, i == 0);
+        }
+    idle(m, 1);
+    als_mdl_apb_write(m, 0x0020, 0x408u | (unsigned)pen << 16);
+    idle(m, 10);
+    read_samples(m, chan, 0, (PREAMBLE + 32 + bits) / 2 - 200);
+    idle(m, 40);
+    als_mdl_flush(m);
+    pass1->n = 0;
+    while (pass1->n < WARM_STEPS && als_mdl_step1_pop(m, &pass1->lo[pass1->n], &pass1->hi[pass1->n],
+                                                        &pass1->llr[pass1->n][0], &pass1->llr[pass1->n][1]))
+        pass1->n++;
+    pass2->n = 0;
+    while (pass2->n < WARM_STEPS && als_mdl_step_pop(m, &pass2->lo[pass2->n], &pass2->hi[pass2->n],
+                                                       &pass2->llr[pass2->n][0], &pass2->llr[pass2->n][1]))
+        pass2->n++;
+    spread = als_mdl_spread_max(m);
+    als_mdl_free(m);
+    als_chan_free(chan);
+    return spread;
+}
+
+/* llrs of the steps against the rules written out above, at the read's own pen */
+static long warm_compare(const warm_steps_t *s, const bank_t *b, int pen)
+{
+    static int l1[WARM_STEPS];
+    static int l2[WARM_STEPS];
+    unsigned own[2] = {0, b->own};
+    unsigned cross[2] = {0, b->cross};
+    long wrong = 0;
+    int i;
+
+    reference_pass(s->lo, s->hi, s->n, 4, own, cross, pen, l1, l2);
+    for (i = 0; i < s->n; i++)
+        wrong += l1[i] != s->llr[i][0] || l2[i] != s->llr[i][1];
+    return wrong;
+}
+
+static void warm_test(const bank_t *b)
+{
+    static warm_steps_t pass1[3];
+    static warm_steps_t pass2;
+    static const int pens[3] = {0, 16, 63};
+    static int lo[64 * 40 + 32];
+    static int hi[64 * 40 + 32];
+    char what[200];
+    long ed_errors = 0;
+    long ed_checked = 0;
+    long ed_rule = 0;
+    long ed_pass2 = 0;
+    long changed;
+    int spread;
+    int p;
+    int i;
+    void *d;
+    unsigned seed = 777;
+
+    /* llrs on a noisy random read, pass 1 and pass 2, against the rules; WARM_PEN 0 is the old detector */
+    for (p = 0; p < 3; p++) {
+        long wrong1;
+        long wrong2;
+        spread = warm_read(b, ALS_CHAN_RANDOM, 14, pens[p], &pass1[p], &pass2);
+        wrong1 = warm_compare(&pass1[p], b, pens[p]);
+        wrong2 = warm_compare(&pass2, b, pens[p]);
+        for (i = 0; i < pass1[p].n && i < pass2.n; i++)
+            ed_pass2 += ((unsigned)pass1[p].hi[i] >> 15 & 3u) != ((unsigned)pass2.hi[i] >> 15 & 3u);
+        printf("warm-up, WARM_PEN %d, random read at 14 dB: %d steps, %ld pass-1 and %ld pass-2 llrs differ from the "
+               "rule, metric spread %d\n", pens[p], pass1[p].n, wrong1, wrong2, spread);
+        snprintf(what, sizeof(what), "WARM_PEN %d pass-1 and pass-2 llrs follow the warm-up rule", pens[p]);
+        check(pass1[p].n > 12000 && pass2.n == pass1[p].n && wrong1 == 0 && wrong2 == 0, what);
+        snprintf(what, sizeof(what), "WARM_PEN %d metric spread within 1533", pens[p]);
+        check(spread >= 0 && spread <= 1533, what);
+    }
+    check(ed_pass2 == 0, "pass 2 sees the early decisions of pass 1");
+    changed = 0;
+    for (i = 0; i < pass1[0].n && i < pass1[1].n; i++)
+        changed += pass1[0].llr[i][0] != pass1[1].llr[i][0] || pass1[0].llr[i][1] != pass1[1].llr[i][1];
+    printf("warm-up, random read at 14 dB: %ld pass-1 steps change from WARM_PEN 0 to 16\n", changed);
+
+    /* a 1010 read, where the warm-up start decides whole windows */
+    warm_read(b, ALS_CHAN_ALL_TRANSITION, 0, 0, &pass1[0], &pass2);
+    warm_read(b, ALS_CHAN_ALL_TRANSITION, 0, 16, &pass1[1], &pass2);
+    changed = 0;
+    for (i = 0; i < pass1[0].n && i < pass1[1].n; i++)
+        changed += pass1[0].llr[i][0] != pass1[1].llr[i][0] || pass1[0].llr[i][1] != pass1[1].llr[i][1];
+    printf("warm-up, noiseless 1010 read: %ld of %d pass-1 steps change from WARM_PEN 0 to 16, %ld differ from the "
+           "rule\n", changed, pass1[1].n, warm_compare(&pass1[1], b, 16));
+    check(changed > 0 && warm_compare(&pass1[1], b, 16) == 0, "WARM_PEN changes pass 1 on 1010 data by the rule");
+
+    /* early decisions against the known bits at zero noise, and zero where a step adds no bit */
+    warm_read(b, ALS_CHAN_RANDOM, 0, 16, &pass1[0], &pass2);
+    for (i = 0; i < pass1[0].n; i++) {
+        unsigned l = (unsigned)pass1[0].lo[i];
+        unsigned h = (unsigned)pass1[0].hi[i];
+        int type = (int)(l & 3u);
+        if ((l >> 16 & 1) && (type == 0 || type == 2)) {
+            ed_checked++;
+            ed_errors += (h >> 15 & 1) != (l >> 15 & 1);
+        }
+        if ((l >> 18 & 1) && (type == 0 || type == 1)) {
+            ed_checked++;
+            ed_errors += (h >> 16 & 1) != (l >> 17 & 1);
+        }
+        ed_rule += (type == 1 && (h >> 15 & 1)) || (type == 2 && (h >> 16 & 1)) || (type == 3 && (h >> 15 & 3u)) ||
+                   ((l >> 8 & 1) && (h >> 15 & 1));
+    }
+    printf("warm-up, noiseless random read: %ld known bits, %ld early decisions differ, %ld steps with an early "
+           "decision on a bit they do not add\n", ed_checked, ed_errors, ed_rule);
+    check(ed_checked > 40000 && ed_errors == 0, "early decisions of the steps equal the known bits at zero noise");
+    check(ed_rule == 0, "early decisions are zero for bits a step does not add");
+
+    /* random records with the largest branch metrics and random early decisions at WARM_PEN 63 */
+    for (i = 0; i < 64 * 40 + 32; i++) {
+        int type = i % 64 == 17 ? 1 + (i / 64) % 2 : 0;
+        int y1;
+        int y2;
+        seed = seed * 1103515245u + 12345u;
+        y1 = (int)(seed >> 24) - 128;
+        seed = seed * 1103515245u + 12345u;
+        y2 = (int)(seed >> 24) - 128;
+        lo[i] = (int)((unsigned)type | ((seed >> 8) & 15u) << 2 | ((unsigned)y1 & 1u) << 31);
+        hi[i] = (int)((((unsigned)y1 & 255u) >> 1) | ((unsigned)y2 & 255u) << 7 | ((seed >> 4) & 3u) << 15);
+        if (i >= 64 * 40)
+            lo[i] = 3, hi[i] = 0;
+    }
+    d = als_mdl_det_create();
+    als_mdl_det_warm(d, 63);
+    for (i = 0; i < 64 * 40 + 32; i++)
+        als_mdl_det_push(d, lo[i], hi[i]);
+    als_mdl_det_finish(d, 0, 0x7f817f81u, 0x40c040c0u, 0, 0);
+    spread = als_mdl_det_spread(d);
+    printf("random records at WARM_PEN 63: metric spread %d\n", spread);
+    check(spread >= 0 && spread <= 1533, "random records at WARM_PEN 63 keep the metric spread within 1533");
+    als_mdl_det_free(d);
 }
 
 static void print_bank(const bank_t *b)
@@ -1671,8 +1953,10 @@ int main(int argc, char **argv)
     sector_test(&fallback, -5e-4, 2);
     noisy_spread_test(&fallback);
     truncate_miss_test(&fallback);
-    capture_test(&fallback, ALS_CHAN_RANDOM, 1);
-    capture_test(&fallback, ALS_CHAN_ALL_TRANSITION, 0);
+    capture_test(&fallback, ALS_CHAN_RANDOM, 1, 16);
+
+    /* the capture record holds no early decisions, so its warm-ups can be repeated only at WARM_PEN 0 */
+    capture_test(&fallback, ALS_CHAN_ALL_TRANSITION, 0, 0);
     register_test();
     swap_wait_test(&fallback);
     if (fitted.source[0]) {
@@ -1690,8 +1974,10 @@ int main(int argc, char **argv)
     lms_swap_test(&fallback, 1, 0.0);
     lms_swap_test(&fallback, 0, 0.0);
     lms_swap_test(&fallback, 1, 5e-4);
-    if (fitted.source[0])
+    if (fitted.source[0]) {
         pass2_test(&fitted, argc > 2 ? argv[2] : "dv/tests/cases/nnp_bank.txt");
+        warm_test(&fitted);
+    }
 
     printf("%d checks, %d failures\n", checks, failures);
     return failures ? 1 : 0;
