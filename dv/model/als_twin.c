@@ -14,8 +14,13 @@
 #define TRK_DELAY 16
 #define STATES 16
 
+static int warm_default = 16;
+
+void als_twin_warm_default(int warm_pen) { warm_default = warm_pen; }
+
 void als_twin_default(struct als_twin_config *cfg) {
   memset(cfg, 0, sizeof(*cfg));
+  cfg->warm_pen = warm_default;
   cfg->acq_kp = 13;
   cfg->acq_ki = 4;
   cfg->trk_kp = 9;
@@ -168,7 +173,7 @@ struct front {
   const struct als_twin_config *cfg;
   const double *x1, *x2;
   long n;
-  struct vector r1, r2, y2;
+  struct vector r1, r2, y2, dec2;
   struct emission *list;
   long count;
   double acq_r[3], acq_z, acq_d;
@@ -232,6 +237,7 @@ static void emit(struct front *fe, int type, long k, double tau) {
           (w * cfg->d0 + (1.0 - w) * cfg->d1) * dec1_seen(fe, bit_k + 4, last) + w * cfg->d1 * dec1_seen(fe, bit_k + 3, last);
   z = y - cross;
   bit = sign_of(z - cfg->f1 * fe->trk_bit);
+  push(&fe->dec2, bit);
   d = cfg->ted_target ? (cfg->f0 * bit + cfg->f1 * fe->trk_bit) / 32.0 : bit;
   fe->trk_error += fe->trk_z * d - z * fe->trk_d;
   fe->trk_z = z;
@@ -316,9 +322,10 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
 
   rd->t2_count = fe->r1.count;
   rd->y2 = fe->y2.data;
+  rd->dec1 = fe->dec1;
+  rd->dec2 = fe->dec2.data;
   free(fe->r1.data);
   free(fe->r2.data);
-  free(fe->dec1);
   free(fe->place_bit);
   free(fe->place_weight);
   rd->error = error;
@@ -426,17 +433,26 @@ static void detect_read(const struct als_twin_config *cfg, struct als_twin_read 
 #define WINDOW 64
 #define WARM 32
 
-/* the windows of the architecture manual: forward warm-up over the 32 steps before a window and backward
-   warm-up over the 32 steps after it, both from zero metrics */
+static int popcount4(int x) { return (x & 1) + (x >> 1 & 1) + (x >> 2 & 1) + (x >> 3 & 1); }
+
+/* The windows of the architecture manual: forward warm-up over the 32 steps before a window and backward
+   warm-up over the 32 steps after it, each started from the early-decision state. The fixed-point metric is
+   the squared error shifted right by BM_SHIFT, so a penalty of WARM_PEN there is WARM_PEN x 2^BM_SHIFT
+   here, in squared sample units. A backward warm-up cut short by the read's end starts from zero, as the
+   fixed-point pass does behind its padding. */
 static void detect_windows(const struct als_twin_config *cfg, struct als_twin_read *rd) {
   long steps = rd->step_count, w, n;
-  double scale = ldexp(1.0, -cfg->bm_shift);
+  double scale = ldexp(1.0, -cfg->bm_shift), penalty = ldexp(cfg->warm_pen, cfg->bm_shift);
   double alpha[WINDOW + WARM + 1][STATES], beta[WINDOW + WARM + 1][STATES];
+  int *early = malloc((size_t)(steps + 1) * sizeof(int));
   int s, index, a, b;
+  early[0] = 0;
+  for (n = 0; n < steps; n++)
+    early[n + 1] = next_state(rd->steps[n].type, early[n], rd->steps[n].early1, rd->steps[n].early2);
   for (w = 0; WINDOW * w < steps; w++) {
     long lo = WINDOW * w, hi = lo + WINDOW > steps ? steps : lo + WINDOW;
     long from = w ? lo - WARM : 0, to = hi + WARM > steps ? steps : hi + WARM;
-    for (s = 0; s < STATES; s++) alpha[0][s] = 0.0;
+    for (s = 0; s < STATES; s++) alpha[0][s] = w ? penalty * popcount4(s ^ early[from]) : 0.0;
     for (n = from; n < hi; n++) {
       const struct als_twin_step *st = &rd->steps[n];
       double *now = alpha[n - from], *next = alpha[n - from + 1], low = DBL_MAX;
@@ -451,7 +467,7 @@ static void detect_windows(const struct als_twin_config *cfg, struct als_twin_re
         if (next[s] < low) low = next[s];
       for (s = 0; s < STATES; s++) next[s] = next[s] < DBL_MAX ? next[s] - low : DBL_MAX;
     }
-    for (s = 0; s < STATES; s++) beta[to - lo][s] = 0.0;
+    for (s = 0; s < STATES; s++) beta[to - lo][s] = to == hi + WARM ? penalty * popcount4(s ^ early[to]) : 0.0;
     for (n = to - 1; n >= lo; n--) {
       struct als_twin_step *st = &rd->steps[n];
       double *after = beta[n - lo + 1], *now = beta[n - lo], low = DBL_MAX;
@@ -477,6 +493,7 @@ static void detect_windows(const struct als_twin_config *cfg, struct als_twin_re
       }
     }
   }
+  free(early);
 }
 
 static void detect(const struct als_twin_config *cfg, struct als_twin_read *rd) {
@@ -554,6 +571,9 @@ struct als_twin_read *als_twin_run(const struct als_twin_config *cfg, const doub
     st->tau = e->tau;
     st->y1 = e->k + cfg->step_lag >= 1 && e->k + cfg->step_lag <= n ? rd->y1[e->k - 1 + cfg->step_lag] : 0.0;
     st->y2 = e->type == ALS_TWIN_SLIP1 || e->j + cfg->step_lag >= rd->t2_count ? 0.0 : rd->y2[e->j + cfg->step_lag];
+    st->early1 = e->type != ALS_TWIN_SLIP2 && e->k + cfg->step_lag < n && rd->dec1[e->k + cfg->step_lag] > 0.0;
+    st->early2 =
+        e->type != ALS_TWIN_SLIP1 && e->j + cfg->step_lag < rd->t2_count && rd->dec2[e->j + cfg->step_lag] > 0.0;
     if (e->type == ALS_TWIN_SLIP1) rd->slips1++;
     if (e->type == ALS_TWIN_SLIP2) rd->slips2++;
   }
@@ -570,6 +590,8 @@ void als_twin_free(struct als_twin_read *rd) {
   free(rd->error);
   free(rd->y1);
   free(rd->y2);
+  free(rd->dec1);
+  free(rd->dec2);
   free(rd->steps);
   free(rd);
 }
@@ -659,6 +681,10 @@ void *als_twin_chan_run(void *chan, int start, int stop, const char *bank_path, 
 
 void *als_twin_chan_run_true(void *chan, int start, int stop, const char *bank_path, const char *nn_path) {
   return chan_run(chan, start, stop, bank_path, nn_path, 1, 0);
+}
+
+void *als_twin_chan_run_loop_windows(void *chan, int start, int stop, const char *bank_path, const char *nn_path) {
+  return chan_run(chan, start, stop, bank_path, nn_path, 0, 1);
 }
 
 void *als_twin_chan_run_windows(void *chan, int start, int stop, const char *bank_path, const char *nn_path) {

@@ -45,6 +45,8 @@ struct als_twin_config {
   /* windows 1 detects in the 64-step windows with 32-step warm-ups of the architecture manual, 0 over the
      whole read */
   int windows;
+  /* warm-up start penalty in units of the fixed-point metric (DET.WARM_PEN), windowed mode only */
+  int warm_pen;
   struct als_twin_nn nn;
 };
 
@@ -54,6 +56,7 @@ struct als_twin_step {
   long j;
   double tau;
   double y1, y2;
+  int early1, early2;
   double llr1, llr2;
   double clean1, clean2;
   double pass2_llr1, pass2_llr2;
@@ -66,12 +69,15 @@ struct als_twin_read {
   long cycles;
   long t2_count;
   double *y1, *y2;
+  double *dec1, *dec2;
   long step_count;
   struct als_twin_step *steps;
   long slips1, slips2;
 };
 
 void als_twin_default(struct als_twin_config *cfg);
+/* WARM_PEN that als_twin_default and the channel reads take, 16 unless set */
+void als_twin_warm_default(int warm_pen);
 int als_twin_load_bank(struct als_twin_config *cfg, const char *path);
 int als_twin_load_nn(struct als_twin_config *cfg, const char *path);
 void als_twin_nn_eval(const struct als_twin_nn *nn, const double x[ALS_TWIN_NN_INPUTS], double est[2]);
@@ -91,6 +97,8 @@ void als_twin_chan_free(void *handle);
 
 /* the same read with the loop replaced by the channel's true phase, track 2 numbered from that phase */
 void *als_twin_chan_run_true(void *chan, int start, int stop, const char *bank_path, const char *nn_path);
+/* the same with the twin's loop, detected in the manual's windows */
+void *als_twin_chan_run_loop_windows(void *chan, int start, int stop, const char *bank_path, const char *nn_path);
 /* the same on the true phase, detected in the manual's windows */
 void *als_twin_chan_run_windows(void *chan, int start, int stop, const char *bank_path, const char *nn_path);
 /* a detector pass over given steps (y1, y2, tau and type set), LLRs written back */

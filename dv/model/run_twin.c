@@ -298,6 +298,9 @@ static void media_read_open(struct media_read *rd, int seed, double snr_db, int 
   rd->stop = (media_sector_start(sectors) + 128) & ~1L;
 }
 
+/* WARM_PEN written into DET of the bit-exact model, the register's default when negative */
+static int warm_pen = -1;
+
 /* loop integrator of the bit-exact model after each intake cycle, when set */
 static int64_t *integrator_trace;
 static long integrator_cycles;
@@ -328,6 +331,8 @@ static void *model_read(struct media_read *rd, const char *bank_path, const char
   als_mdl_apb_write(m, 0x0004, 4);
   als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
   if (frame) als_mdl_apb_write(m, 0x0014, frame);
+  als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+  if (warm_pen >= 0) als_mdl_apb_write(m, 0x0020, 0x408u | (unsigned)warm_pen << ALS_DET_WARM_PEN_LSB);
   for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
   for (c = 0; c < cycles; c++) {
     long k = 2 * c;
@@ -490,6 +495,25 @@ static int run_media_ber(int argc, char **argv, const char *nn_bank) {
              seed, snr, t + 1, bits[t], errors[t][0], (double)errors[t][0] / bits[t], errors[t][1],
              (double)errors[t][1] / bits[t], errors[t][0] ? (double)errors[t][1] / errors[t][0] : 0.0);
     if (nn_bank) {
+      long windowed[2][2] = {{0, 0}, {0, 0}};
+
+      /* the twin in the manual's windows, with the warm-ups of the fixed-point pass */
+      h = als_twin_chan_run_loop_windows(rd.chan, (int)rd.start, (int)rd.stop, bank, nn);
+      if (!h) return 2;
+      for (s = 0; s < sectors; s++)
+        for (t = 0; t < 2; t++)
+          for (pass = 0; pass < 2; pass++) {
+            int e = 0;
+            if (als_twin_chan_errors(h, t + 1, pass + 1, (int)(media_sector_start(s) + HEADER_BITS), SECTOR_BITS, &e) < 0)
+              return 2;
+            windowed[t][pass] += e;
+          }
+      als_twin_chan_free(h);
+      for (t = 0; t < 2; t++)
+        printf("twin in windows seed %d snr %.0f track %d: pass 1 %ld errors, pass 2 %ld errors\n", seed, snr, t + 1,
+               windowed[t][0], windowed[t][1]);
+    }
+    if (nn_bank) {
       long model_errors_of[2][2] = {{0, 0}, {0, 0}}, model_bits[2][2] = {{0, 0}, {0, 0}};
       void *m = model_read(&rd, bank, nn_bank, MEDIA_FRAME);
       model_errors(&rd, m, 1, model_errors_of[0], model_bits[0]);
@@ -560,6 +584,8 @@ static void model_steps(void *m, int pass, struct step_list *list) {
     st->tau = (2.0 * (double)((ulo >> 2) & 15u) + 1.0) / 32.0;
     st->y1 = rec_sample(ulo, (unsigned)hi, 1);
     st->y2 = rec_sample(ulo, (unsigned)hi, 2);
+    st->early1 = (int)((unsigned)hi >> SR_HI_ED1 & 1u);
+    st->early2 = (int)((unsigned)hi >> SR_HI_ED2 & 1u);
     st->llr1 = llr[0];
     st->llr2 = llr[1];
   }
@@ -729,6 +755,7 @@ static int run_alltrans(int argc, char **argv) {
           long bits = 0, model_wrong = 0, twin_wrong = 0, faults = 0, both = 0, missing = 0, stretch = 0;
           long hist_bits[PHASE_BINS] = {0}, hist_model[PHASE_BINS] = {0}, hist_twin[PHASE_BINS] = {0};
           long hist_windows[PHASE_BINS] = {0};
+          long band_bits[4] = {0, 0, 0, 0}, band_wrong[4] = {0, 0, 0, 0};
           int cases = 0;
           for (b = 0; b <= SECTOR_BITS; b++) {
             long index = media_sector_start(s) + HEADER_BITS + b;
@@ -755,6 +782,15 @@ static int run_alltrans(int argc, char **argv) {
               continue;
             }
             bits++;
+
+            /* the loop's phase error at the bit, in bands of 1/8, 1/4 and 1/2 bit */
+            {
+              long k = (t ? (long)ceil(als_chan_t2_instant(rd.chan, index)) : index) - rd.start;
+              double e = k >= 0 && k < tau_count ? fabs(loop_errors[k]) : 1.0;
+              int band = e < 0.125 ? 0 : e < 0.25 ? 1 : e < 0.5 ? 2 : 3;
+              band_bits[band]++;
+              band_wrong[band] += md != written;
+            }
             if (bin >= PHASE_BINS) bin = PHASE_BINS - 1;
             hist_bits[bin]++;
             if (md != written) {
@@ -776,6 +812,10 @@ static int run_alltrans(int argc, char **argv) {
                  "%ld wrong, twin %ld wrong, both %ld, twin right and model wrong %ld in %d stretches\n",
                  seed, runs_track, offset, pass + 1, t + 1, t + 1 == runs_track ? "runs" : "1010", s, bits, missing,
                  model_wrong, twin_wrong, both, faults, cases);
+          printf("  model wrong by the loop's phase error: below 1/8 bit %ld of %ld, 1/8 to 1/4 %ld of %ld, 1/4 to 1/2 "
+                 "%ld of %ld, above 1/2 %ld of %ld\n",
+                 band_wrong[0], band_bits[0], band_wrong[1], band_bits[1], band_wrong[2], band_bits[2], band_wrong[3],
+                 band_bits[3]);
           if (t + 1 != runs_track) {
             printf("  phase     bits  model wrong  twin wrong%s\n", pass ? "" : "  twin in windows wrong");
             for (b = 0; b < PHASE_BINS; b++) {
@@ -1011,9 +1051,17 @@ static int run_lms(int argc, char **argv) {
 
 int main(int argc, char **argv) {
   struct als_twin_config cfg;
+
+  /* -w sets WARM_PEN of the model and the twin for the runs that follow */
+  if (argc > 2 && !strcmp(argv[1], "-w")) {
+    warm_pen = atoi(argv[2]) & ALS_DET_WARM_PEN_MASK;
+    als_twin_warm_default(warm_pen);
+    argc -= 2;
+    argv += 2;
+  }
   als_twin_default(&cfg);
   if (argc < 3) {
-    fprintf(stderr, "usage: run_twin loop bank-file | run_twin ber bank-file noiseless|snr-db ... |\n"
+    fprintf(stderr, "usage: run_twin [-w warm-pen] loop bank-file | run_twin ber bank-file noiseless|snr-db ... |\n"
                     "       run_twin dump bank-file out-file seed ... |\n"
                     "       run_twin media-ber bank-file nn-file sectors seed:snr-db ... |\n"
                     "       run_twin media-ber-model nn-bank-file bank-file nn-file sectors seed:snr-db ... |\n"
