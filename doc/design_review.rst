@@ -10,7 +10,8 @@ gap and the overrun point were reviewed in the same way, which gave C1 to C10, a
 found F1. A later code review gave C11, and later changes to the architecture were reviewed in the same
 way, which gave the D rows: D1 and D2 for the known-data count, D3 and D4 for the due rule of the
 output, D5 to D7 for reacquisition and the lock count (K1, K2), and D8 to D10 for the cross-track
-part of the track-2 early decisions (X1), whose lock runs gave X2 and X3. Each row gives the failing case, its
+part of the track-2 early decisions (X1), whose lock runs gave X2 and X3, and W1 and W2 for the
+warm-ups that start from the early decisions. Each row gives the failing case, its
 severity, the fix now in the architecture manual, and the test or run that covers it. A test named here as
 planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
@@ -504,3 +505,21 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - The text gives 168 for beats whose bits are a cycle apart and 169 for beats whose bits share a
        stamp. The late rule itself is unchanged and exact.
      - ``read_late`` in ``make test-slip`` (late beats against the model)
+   * - W1
+     - The closing step adds track-1 bit ``a[N-5]``, whose early decision would be taken on ``y1[N]``,
+       a sample after the read. Its ED1 was left open, so the record and ``D(n)`` could differ between
+       the RTL and the model where the closing step lies before step ``64w + 96`` of a read's last window.
+     - minor
+     - ED1 of the closing step is 0. The step record table gives ED1 as ``A^[k+5]``, the slicer decision
+       on ``y1[k+5]``, and ED2 as the decision on the step's own y2 sample.
+     - ``a_step_early_decisions`` in the framing checker on every issued step of the top-level tests,
+       ``a_warm_start`` in the detector checker; a step-record comparison against the model on each
+       kind of read end (planned)
+   * - W2
+     - The double-precision twin had no stated penalty. The fixed-point branch metric is shifted right by
+       BM_SHIFT, so one WARM_PEN weighs twice as much against the branch metrics at BM_SHIFT 3 as at 4,
+       and the twin would weigh the same warm-up start differently from the pass it is compared with.
+     - minor
+     - The twin charges ``WARM_PEN * 2^BM_SHIFT`` per differing state bit, in squared samples at the
+       fixed-point sample scale.
+     - ``make ber`` twin comparison at two BM_SHIFT values with a nonzero WARM_PEN (planned)
