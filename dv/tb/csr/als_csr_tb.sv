@@ -30,7 +30,7 @@ module als_csr_tb;
   wire  [     31:0] prdata_o;
   wire              pslverr_o;
   logic [      1:0] frm_step_vld_i = '0;
-  logic [     93:0] frm_step_i = '0;
+  logic [     97:0] frm_step_i = '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire  [      6:0] csr_coef_addr;
@@ -38,7 +38,7 @@ module als_csr_tb;
   wire  [      9:0] csr_coef_wdata;
   wire  [      9:0] csr_open_10         [0:3];
   wire  [      3:0] csr_open_4          [0:6];
-  wire  [      5:0] csr_open_6          [0:1];
+  wire  [      5:0] csr_open_6          [0:2];
   wire  [      7:0] csr_open_8          [0:1];
   wire  [      2:0] csr_sync_tol;
   wire  [     23:0] csr_preeq;
@@ -90,6 +90,7 @@ module als_csr_tb;
       .csr_tgt0_o      (csr_tgt[0]),
       .csr_tgt1_o      (csr_tgt[1]),
       .csr_bm_shift_o  (csr_open_4[5]),
+      .csr_warm_pen_o  (csr_open_6[2]),
       .csr_latency_o   (csr_open_10[3]),
       .csr_llr_scale_o (csr_open_8[1]),
       .csr_nn0_o       (csr_nn[0]),
@@ -450,7 +451,7 @@ module als_csr_tb;
       // steps issued in this cycle
       for (int lane = 0; lane < 2; lane++) begin
         if (frm_step_vld_i[lane])
-          model_step(frm_step_i[lane*47+:47], lane_serial[lane], cycle, lane);
+          model_step(frm_step_i[lane*49+:47], lane_serial[lane], cycle, lane);
       end
     end
 
@@ -506,7 +507,8 @@ module als_csr_tb;
       end
     end
     frm_step_vld_i <= lanes == 2 ? 2'b11 : (lanes == 1 ? 2'b01 : 2'b00);
-    frm_step_i <= {lane_step[1], lane_step[0]};
+    // the early decisions (record bits 48:47) are random, the capture does not record them
+    frm_step_i <= {2'($urandom), lane_step[1], 2'($urandom), lane_step[0]};
     lane_serial <= next_serial;
 
     cycle <= cycle + 1;

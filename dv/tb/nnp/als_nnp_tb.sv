@@ -54,13 +54,13 @@ module als_nnp_tb;
   logic [   61:0] det_rec_i = '0;
   logic [   27:0] det_llr1_i = '0;
   logic [   27:0] det_llr2_i = '0;
-  logic [   31:0] frm_al1_y_i = '0;
+  logic [   35:0] frm_al1_y_i = '0;
   logic [ 3215:0] csr_nn0_i = '0;
   logic [ 3215:0] csr_nn1_i = '0;
   logic [   15:0] csr_nns0_i = '0;
   logic [   15:0] csr_nns1_i = '0;
   wire  [    1:0] nnp_step_vld_o;
-  wire  [   93:0] nnp_step_o;
+  wire  [   97:0] nnp_step_o;
   wire            nnp_busy_o;
 
   als_nnp dut (
@@ -130,6 +130,8 @@ module als_nnp_tb;
   logic [30:0] step_rec[$];
   int step_y1[$];
   int step_y2[$];
+  // early decisions, which the predictor carries unchanged
+  logic [1:0] step_ed[$];
   int step_l1[$];
   int step_l2[$];
   int test_reads = 0;
@@ -198,6 +200,7 @@ module als_nnp_tb;
       step_rec.push_back(rec);
       step_y1.push_back(((kind == ST_SLIP2 || i == 0) && !dirty) ? 0 : sample());
       step_y2.push_back((kind == ST_SLIP1 && !dirty) ? 0 : sample());
+      step_ed.push_back(2'(draw()));
       step_l1.push_back((kind == ST_SLIP2 && !dirty) ? 0 : llr());
       step_l2.push_back((kind == ST_SLIP1 && !dirty) ? 0 : llr());
     end
@@ -211,6 +214,7 @@ module als_nnp_tb;
       step_rec.push_back(rec);
       step_y1.push_back(dirty ? sample() : 0);
       step_y2.push_back(dirty ? sample() : 0);
+      step_ed.push_back(dirty ? 2'(draw()) : 2'b00);
       step_l1.push_back((i < WIN * windows) ? pick(-3000, 3000) : 0);
       step_l2.push_back((i < WIN * windows) ? pick(-3000, 3000) : 0);
     end
@@ -249,13 +253,13 @@ module als_nnp_tb;
       det_rec_i = 62'({draw(), draw()});
       det_llr1_i = 28'(draw());
       det_llr2_i = 28'(draw());
-      frm_al1_y_i = draw();
+      frm_al1_y_i = {4'(draw()), draw()};
       for (int l = 0; l < lanes; l++) begin
         det_vld_i[l] = 1'b1;
         det_rec_i[31*l+:31] = step_rec[pushed];
         det_llr1_i[14*l+:14] = 14'(step_l1[pushed]);
         det_llr2_i[14*l+:14] = 14'(step_l2[pushed]);
-        frm_al1_y_i[16*l+:16] = {8'(step_y2[pushed]), 8'(step_y1[pushed])};
+        frm_al1_y_i[18*l+:18] = {step_ed[pushed], 8'(step_y2[pushed]), 8'(step_y1[pushed])};
         als_mdl_nn_push(model, int'(step_rec[pushed]), step_y1[pushed], step_y2[pushed], step_l1[pushed],
                         step_l2[pushed], cycle);
         step_arrival.push_back(cycle);
@@ -283,8 +287,8 @@ module als_nnp_tb;
   bit passthrough = 1'b0;
 
   task automatic check_output(input int lane);
-    logic [46:0] got = nnp_step_o[47*lane+:47];
-    logic [46:0] want;
+    logic [48:0] got = nnp_step_o[49*lane+:49];
+    logic [48:0] want;
     int lo;
     int hi;
     int due;
@@ -303,7 +307,7 @@ module als_nnp_tb;
       checked++;
       return;
     end
-    want = {hi[14:0], lo};
+    want = {step_ed[index], hi[14:0], lo};
     latency = cycle - due;
     if (latency < latency_min) latency_min = latency;
     if (latency > latency_max) latency_max = latency;
@@ -330,7 +334,7 @@ module als_nnp_tb;
       int kind = int'(step_rec[index][1:0]);
       int y1 = (kind == ST_NORMAL || kind == ST_SLIP1) ? step_y1[index] : 0;
       int y2 = (kind == ST_NORMAL || kind == ST_SLIP2) ? step_y2[index] : 0;
-      if (got !== {8'(y2), 8'(y1), step_rec[index]}) passthrough_errors++;
+      if (got !== {step_ed[index], 8'(y2), 8'(y1), step_rec[index]}) passthrough_errors++;
     end
     checked++;
     last_progress = cycle;
@@ -524,6 +528,7 @@ module als_nnp_tb;
     step_rec.delete();
     step_y1.delete();
     step_y2.delete();
+    step_ed.delete();
     step_l1.delete();
     step_l2.delete();
   endfunction
