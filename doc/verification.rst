@@ -141,7 +141,8 @@ Top-level tests
    * - ``capture_1010``
      - a capture of 1010 data at zero noise and +5x10^-4, pass 1 repeated from the records and
        CAPPOS against the model, and again with the windows moved by 32 steps, which must change some
-       LLRs
+       LLRs. This test, ``capture_slip`` and ``capture_rearm`` run with WARM_PEN 0, the only setting at
+       which the records repeat pass 1
    * - ``kd_count_reset``
      - track-2 known data withheld through the first of two truncated reads, so that read ends with a
        sector counted for discard, and every track-2 known bit of the second read valid

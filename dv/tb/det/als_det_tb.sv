@@ -411,6 +411,14 @@ module als_det_tb;
         for (int r = 0; r < 8; r++)
         make_read(pick(1, 900), SAMPLE_NOISY, 16, 2, none_index, none_kind);
       end
+      "warm_start": begin
+        // branch metrics shifted down to zero or one, so the LLRs come mostly from the warm-up starts
+        bm_shift   = pick(12, 15);
+        warm_pen   = pick(1, 63);
+        early_flip = 16;
+        for (int r = 0; r < 6; r++)
+        make_read(pick(1, 700), SAMPLE_NOISY, 16, 2, none_index, none_kind);
+      end
       "sparse": begin
         drive_mode = DRIVE_SPARSE;
         early_flip = 8;

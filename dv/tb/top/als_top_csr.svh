@@ -23,6 +23,8 @@
   localparam longint KD_PENDING_BITS = 4000;
   localparam longint KD_PENDING_RESUME = 40;
   localparam int REPEATED_MIN = 4096 - 3 * 64;
+  // DET at its reset value but WARM_PEN 0, because the capture records do not hold the early decisions
+  localparam int unsigned CAPTURE_DET = 32'h0000_0408;
 
   // pass-1 llrs of the model in pass order, kept for the capture tests
   int model_llr1[$];
@@ -134,6 +136,11 @@
 
   // before the channel starts
   task automatic setup_csr();
+    // pass 1 is repeated from the records only with all-zero warm-up starts
+    if (capture_test) begin
+      apb_post(1, REG_DET, CAPTURE_DET);
+      apb_drain();
+    end
     if (swap_gap_test) begin
       wait_bank_free(0);
       load_bank0_skewed();
