@@ -37,6 +37,8 @@ module als_det_tb;
   int          warm_pen = WARM_PEN;
   // chance in 64 that an early decision differs from the written bit
   int          early_flip = 0;
+  // track 2 written as 1010
+  bit          track2_alternate = 1'b0;
   logic [63:0] csr_tgt0_i = '0;
   logic [63:0] csr_tgt1_i = '0;
   wire  [ 1:0] det_vld_o;
@@ -174,6 +176,7 @@ module als_det_tb;
       if (bank_mode == 2) bank = pick(0, 1);
       a = pick(0, 1);
       b = pick(0, 1);
+      if (track2_alternate) b = 1 - ((state >> 1) & 1);
       expected(bank_target[bank], kind, bin, state, a, b, e1, e2);
       if (samples == SAMPLE_RANDOM) begin
         y1 = pick(-128, 127);
@@ -412,12 +415,15 @@ module als_det_tb;
         make_read(pick(1, 900), SAMPLE_NOISY, 16, 2, none_index, none_kind);
       end
       "warm_start": begin
-        // branch metrics shifted down to zero or one, so the LLRs come mostly from the warm-up starts
-        bm_shift   = pick(12, 15);
-        warm_pen   = pick(1, 63);
-        early_flip = 16;
+        // Equal track-2 taps and no cross-talk make 1010 and 0101 on track 2 give the same samples, so
+        // the two paths stay apart through every warm-up and only the start metrics choose between them.
+        bank_target[0] = {8'sd0, 8'sd0, 8'sd0, 8'sd0, 8'sd20, 8'sd20, 8'sd18, 8'sd38};
+        bank_target[1] = {8'sd0, 8'sd0, 8'sd0, 8'sd0, 8'sd16, 8'sd16, 8'sd12, -8'sd7};
+        track2_alternate = 1'b1;
+        warm_pen = pick(1, 63);
+        early_flip = 4;
         for (int r = 0; r < 6; r++)
-        make_read(pick(1, 700), SAMPLE_NOISY, 16, 2, none_index, none_kind);
+        make_read(pick(1, 700), SAMPLE_NOISY, 0, 2, none_index, none_kind);
       end
       "sparse": begin
         drive_mode = DRIVE_SPARSE;
@@ -486,10 +492,9 @@ module als_det_tb;
     // two banks with different targets, small enough that clean samples never saturate
     bank_target[0] = {8'sd6, 8'sd10, 8'sd5, 8'sd9, 8'sd20, 8'sd40, 8'sd18, 8'sd38};
     bank_target[1] = {-8'sd7, 8'sd12, -8'sd4, 8'sd8, 8'sd16, 8'sd36, 8'sd22, 8'sd42};
+    plan();
     csr_tgt0_i = bank_target[0];
     csr_tgt1_i = bank_target[1];
-
-    plan();
     csr_bm_shift_i = 4'(bm_shift);
     csr_warm_pen_i = 6'(warm_pen);
     $display("test %s seed %0d: %0d reads, %0d steps, bm shift %0d, warm pen %0d", test_name, seed,
