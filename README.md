@@ -98,7 +98,7 @@ bits with the written ones.
 | long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: the runs track and the random sector have 0 bit errors in both passes and every port LLR has the sign of its pass-2 LLR; the twin on the true phase decides every 1010 bit right over the whole read, and in the detector's windows loses only relative phases 0.40 to 0.60 | `make test-top` (`long_runs_t1`, `long_runs_t2`, known failures below), `make twin-alltrans` |
 | loop integrator at preamble ends, the `make lock` seeds in three-sector reads | error against the offset: first preamble RMS 2.5x10^-4, worst 4.3x10^-4; later preambles RMS 2.0x10^-4, worst 3.8x10^-4 bit per bit, against the 6.8x10^-6 that a 1010 data field needs to coast | `make loop-freq` |
 | bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`) |
-| capture SRAM | 4,096 steps with slip steps captured at +5x10^-4 and read back against the model, CAPPOS against the model, and pass 1 repeated from the records and CAPPOS equal to the model's pass-1 LLRs on 3,968 steps; on 1010 data windows moved by 32 steps change 3,228 of them; a capture armed in mid-sector and carried over a short read; at the csr level every word of 12 captures on plain arrays and on the macro models | `make test-top` (`capture_slip`, `capture_rearm`, `capture_1010`), `make test-csr` |
+| capture SRAM | 4,096 steps with slip steps captured at +5x10^-4 and read back against the model, CAPPOS against the model, and with WARM_PEN 0 pass 1 repeated from the records and CAPPOS equal to the model's pass-1 LLRs on 3,968 steps; on 1010 data windows moved by 32 steps change 3,228 of them; a capture armed in mid-sector and carried over a short read; at the csr level every word of 12 captures on plain arrays and on the macro models | `make test-top` (`capture_slip`, `capture_rearm`, `capture_1010`), `make test-csr` |
 | sticky bits, counters and APB errors | every STICKY bit set by its event and cleared alone by W1C, counters saturating at 65,535 and cleared alone, every PSLVERR case | `make test-top` (`regs`, `sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`) |
 | reset | reset in mid-sector, outputs low through the reset and its synchronizer, a write held through the reset has no effect, the first access after the release completes, the next sector bit-exact | `make test-top` (`reset_sector`, `reset_traffic`) |
 | known data | underruns on either track, a missed sync mark, a read aborted 8 bits before a sector's end and the sector retried with every known bit valid and right, a sector counted while a missed sector's first beat is still to come, and the count cleared at a read's end | `make test-top` (`kd_underrun`, `kd_underrun_t1`, `lms_kd_miss`, `kd_retry`, `kd_miss_pending`, `kd_count_reset`) |
