@@ -207,9 +207,10 @@ decisions of the bits it adds as ED1 and ED2 (1 for +1, 0 for -1). ED1 of the st
 ``a[k]`` is ``A^[k+5]``, the decision on ``y1[k+5]``, which the step of bit ``k + 1`` or the closing step
 uses as its y1 sample. ED2 is the decision ``B^`` on the track-2 sample that the step takes. These are the
 decisions whose framing flags the step carries. ED1 of a track-2 slip step, ED2 of a track-1 slip step,
-ED1 of the closing step (its bit is never decided) and both bits of a padding step are 0. Each pass forms the early-decision state ``D(n)`` before
-step ``n`` from these bits with the transitions of the trellis, a padding step counting as a normal step,
-and with ``D(0) = 0`` at every read start. The warm-ups then start from
+ED1 of the closing step (its bit is never decided) and both bits of a padding step are 0. Each pass forms
+the early-decision state ``D(n)`` before step ``n`` from these bits with the transitions of the trellis, a
+padding step counting as a normal step, and with ``D(0) = 0`` at every read start. The warm-ups then start
+from
 
 .. code-block:: text
 
