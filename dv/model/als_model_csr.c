@@ -39,7 +39,7 @@ void als_csr_reset(als_csr_t *r)
     r->frame = 0x12800040u;
     r->sync[0] = 0x1ACFFC1Du;
     r->sync[1] = 0x1ACFFC1Du;
-    r->det = 0x00100408u;
+    r->det = 0x00300408u;
     r->loop = 0x004B294Du;
     r->preeq = 0x00004000u;
     r->lms = 10;

@@ -14,7 +14,7 @@
 #define TRK_DELAY 16
 #define STATES 16
 
-static int warm_default = 16;
+static int warm_default = 48;
 
 void als_twin_warm_default(int warm_pen) { warm_default = warm_pen; }
 

@@ -76,7 +76,7 @@ struct als_twin_read {
 };
 
 void als_twin_default(struct als_twin_config *cfg);
-/* WARM_PEN that als_twin_default and the channel reads take, 16 unless set */
+/* WARM_PEN that als_twin_default and the channel reads take, 48 (the DET default) unless set */
 void als_twin_warm_default(int warm_pen);
 int als_twin_load_bank(struct als_twin_config *cfg, const char *path);
 int als_twin_load_nn(struct als_twin_config *cfg, const char *path);

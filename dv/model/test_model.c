@@ -921,7 +921,7 @@ static void register_test(void)
     check(als_mdl_apb_read(m, 0x0024, &err) == 0x004B294Du && err == 0, "LOOP reset value");
     check(als_mdl_apb_read(m, 0x0028, &err) == 0x00004000u && err == 0, "PREEQ reset value");
     check(als_mdl_apb_read(m, 0x0014, &err) == 0x12800040u && err == 0, "FRAME reset value");
-    check(als_mdl_apb_read(m, 0x0020, &err) == 0x00100408u && err == 0, "DET reset value");
+    check(als_mdl_apb_read(m, 0x0020, &err) == 0x00300408u && err == 0, "DET reset value");
     check(als_mdl_apb_read(m, 0x0010, &err) == 590u && err == 0, "LATENCY reset value");
     for (i = 1; i < 4; i++) {
         if (als_mdl_apb_read(m, i, &err) != 0x414C5301u || err)
@@ -1815,9 +1815,9 @@ static long warm_compare(const warm_steps_t *s, const bank_t *b, int pen)
 
 static void warm_test(const bank_t *b)
 {
-    static warm_steps_t pass1[3];
+    static warm_steps_t pass1[4];
     static warm_steps_t pass2;
-    static const int pens[3] = {0, 16, 63};
+    static const int pens[4] = {0, 16, 48, 63};
     static int lo[64 * 40 + 32];
     static int hi[64 * 40 + 32];
     char what[200];
@@ -1833,7 +1833,7 @@ static void warm_test(const bank_t *b)
     unsigned seed = 777;
 
     /* llrs on a noisy random read, pass 1 and pass 2, against the rules; WARM_PEN 0 is the old detector */
-    for (p = 0; p < 3; p++) {
+    for (p = 0; p < 4; p++) {
         long wrong1;
         long wrong2;
         spread = warm_read(b, ALS_CHAN_RANDOM, 14, pens[p], &pass1[p], &pass2);
@@ -1953,7 +1953,7 @@ int main(int argc, char **argv)
     sector_test(&fallback, -5e-4, 2);
     noisy_spread_test(&fallback);
     truncate_miss_test(&fallback);
-    capture_test(&fallback, ALS_CHAN_RANDOM, 1, 16);
+    capture_test(&fallback, ALS_CHAN_RANDOM, 1, 48);
 
     /* the capture record holds no early decisions, so its warm-ups can be repeated only at WARM_PEN 0 */
     capture_test(&fallback, ALS_CHAN_ALL_TRANSITION, 0, 0);
