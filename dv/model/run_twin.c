@@ -503,9 +503,8 @@ static int run_media_ber(int argc, char **argv, const char *nn_bank) {
       for (s = 0; s < sectors; s++)
         for (t = 0; t < 2; t++)
           for (pass = 0; pass < 2; pass++) {
-            int e = 0;
-            if (als_twin_chan_errors(h, t + 1, pass + 1, (int)(media_sector_start(s) + HEADER_BITS), SECTOR_BITS, &e) < 0)
-              return 2;
+            int e = 0, first = (int)(media_sector_start(s) + HEADER_BITS);
+            if (als_twin_chan_errors(h, t + 1, pass + 1, first, SECTOR_BITS, &e) < 0) return 2;
             windowed[t][pass] += e;
           }
       als_twin_chan_free(h);
