@@ -16,6 +16,7 @@
 #define ALS_PREEQ 0x0028u
 #define ALS_LMS 0x002Cu
 #define ALS_LOCK 0x0030u
+#define ALS_GEAR 0x0034u
 #define ALS_SATCNT1 0x0040u
 #define ALS_SATCNT2 0x0044u
 #define ALS_MISSCNT1 0x0048u
@@ -37,6 +38,7 @@
 #define ALS_PREEQ_RESET 0x00004000u
 #define ALS_LMS_RESET 10u
 #define ALS_LOCK_RESET 0x0C280330u
+#define ALS_GEAR_RESET 0x03FF000Au
 
 /* CTRL */
 #define ALS_CTRL_LMS_EN (1u << 0)
@@ -87,6 +89,7 @@
   (((p0) & 0xFFu) | (((p1) & 0xFFu) << 8) | (((p2) & 0xFFu) << 16))
 #define ALS_LOCK_VALUE(thr, down, on, off) \
   (((thr) & 0xFFu) | (((down) & 0xFu) << 8) | (((on) & 0x3Fu) << 16) | (((off) & 0x3Fu) << 24))
+#define ALS_GEAR_VALUE(trk_ki2, gear_len) (((trk_ki2) & 0x1Fu) | (((gear_len) & 0x3FFu) << 16))
 
 /* coefficient banks */
 #define ALS_BANK0 0x1000u

@@ -15,7 +15,10 @@ module als_itr_sva (
     input logic [ 7:0] bin_s5,
     input logic [27:0] w_s2,
     input logic [27:0] tau_q,
-    input logic [15:0] int_q,
+    input logic [23:0] int_q,
+    input logic [ 9:0] gear_q,
+    input logic [ 9:0] gear_len,
+    input logic        gear_fast,
     input logic [ 3:0] acq_kp,
     input logic [ 3:0] acq_ki,
     input logic [ 3:0] trk_kp,
@@ -42,7 +45,8 @@ module als_itr_sva (
   localparam int EIGHTH = ONE >> 3;
   localparam int SLIP_GAP = 64;
   localparam int W_MAX = (1 << (FRAC - 2)) - 1;
-  localparam int INT_LIMIT = (1 << (FRAC - 9)) - 1;
+  localparam int INT_FRAC = 8;
+  localparam int INT_LIMIT = (1 << (FRAC - 9 + INT_FRAC)) - (1 << INT_FRAC);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -166,6 +170,32 @@ module als_itr_sva (
   a_integrator_range :
   assert property (int'(signed'(int_q)) >= -INT_LIMIT && int'(signed'(int_q)) <= INT_LIMIT);
 
+  // integer part of the integrator in the loop word, as the old 16-bit integrator had it
+  a_integrator_word :
+  assert property ((int'(signed'(int_q)) >>> INT_FRAC) >= -(INT_LIMIT >> INT_FRAC) &&
+                   (int'(signed'(int_q)) >>> INT_FRAC) <= (INT_LIMIT >> INT_FRAC));
+
+  // gear count
+  a_gear_read_start :
+  assert property (read_start |=> gear_q == 10'd0);
+
+  a_gear_acq :
+  assert property (acq_apply |=> gear_q == 10'd0);
+
+  a_gear_step :
+  assert property (!read_start && !acq_apply && $stable(gear_len) |=> gear_q == $past(
+      gear_q
+  ) + 10'(int'($past(
+      trk_apply
+  ) && $past(
+      gear_q
+  ) < $past(
+      gear_len
+  ))));
+
+  a_gear_limit :
+  assert property ($stable(gear_len) && gear_q <= gear_len |=> gear_q <= gear_len);
+
   a_phase_range :
   assert property (tau_value >= -3 * EIGHTH && tau_value < ONE + 3 * EIGHTH);
 
@@ -243,6 +273,9 @@ module als_itr_sva (
   c_integrator_limit :
   cover property (int'(signed'(int_q)) == INT_LIMIT || int'(signed'(int_q)) == -INT_LIMIT);
 
+  c_slow_gear :
+  cover property (trk_apply && !gear_fast);
+
   c_three_samples :
   cover property (rd_s4 && count_s4 == 3'd3);
 
@@ -266,6 +299,9 @@ bind als_itr als_itr_sva u_als_itr_sva (
     .w_s2        (w_s2),
     .tau_q       (u_nco.tau_q),
     .int_q       (u_loop.int_q),
+    .gear_q      (u_loop.gear_q),
+    .gear_len    (csr_gear_len_i),
+    .gear_fast   (u_loop.gear_fast),
     .acq_kp      (csr_acq_kp_i),
     .acq_ki      (csr_acq_ki_i),
     .trk_kp      (csr_trk_kp_i),

@@ -30,6 +30,8 @@ module als_csr (
     output wire [ 3:0] csr_acq_ki_o,
     output wire [ 3:0] csr_trk_kp_o,
     output wire [ 3:0] csr_trk_ki_o,
+    output wire [ 4:0] csr_trk_ki2_o,
+    output wire [ 9:0] csr_gear_len_o,
     output wire [ 9:0] csr_acq_len_o,
     output wire [23:0] csr_preeq_o,
     output wire [ 7:0] csr_lock_thr_o,
@@ -101,6 +103,7 @@ module als_csr (
   localparam [31:0] DET_RESET = 32'h0000_0408;
   localparam [31:0] LOOP_RESET = 32'h004B_294D;
   localparam [31:0] LOCK_RESET = 32'h0C28_0330;
+  localparam [31:0] GEAR_RESET = 32'h03FF_000A;
   localparam [31:0] PREEQ_RESET = 32'h0000_4000;
   localparam integer NN_NUM = ALS_NN_W_NUM + ALS_NN_B_NUM;
   localparam integer STICKY_W = 15;
@@ -122,6 +125,7 @@ module als_csr (
   localparam [15:0] A_PREEQ = 16'h0028;
   localparam [15:0] A_LMS = 16'h002C;
   localparam [15:0] A_LOCK = 16'h0030;
+  localparam [15:0] A_GEAR = 16'h0034;
   localparam [15:0] A_SATCNT1 = 16'h0040;
   localparam [15:0] A_SATCNT2 = 16'h0044;
   localparam [15:0] A_MISSCNT1 = 16'h0048;
@@ -144,6 +148,7 @@ module als_csr (
   reg  [        23:0] preeq_q;
   reg  [         3:0] lms_mu_q;
   reg  [        31:0] lock_q;
+  reg  [        25:0] gear_q;
   reg  [        31:0] tgt_own_q                                   [         0:1];
   reg  [        31:0] tgt_cross_q                                 [         0:1];
   reg  [         7:0] nn_q                                        [0:2*NN_NUM-1];
@@ -278,6 +283,7 @@ module als_csr (
       A_PREEQ: reg_rdata_s0 = {8'd0, preeq_q};
       A_LMS: reg_rdata_s0 = {28'd0, lms_mu_q};
       A_LOCK: reg_rdata_s0 = lock_q;
+      A_GEAR: reg_rdata_s0 = {6'd0, gear_q};
       A_SATCNT1: reg_rdata_s0 = {16'd0, sat_cnt1_q};
       A_SATCNT2: reg_rdata_s0 = {16'd0, sat_cnt2_q};
       A_MISSCNT1: reg_rdata_s0 = {16'd0, miss_cnt1_q};
@@ -366,6 +372,7 @@ module als_csr (
       preeq_q   <= PREEQ_RESET[23:0];
       lms_mu_q  <= 4'd10;
       lock_q    <= LOCK_RESET;
+      gear_q    <= GEAR_RESET[25:0];
     end else if (wr_reg) begin
       case (addr_s0)
         A_CTRL: begin
@@ -381,6 +388,7 @@ module als_csr (
         A_PREEQ: preeq_q <= pwdata_i[23:0];
         A_LMS: lms_mu_q <= pwdata_i[3:0];
         A_LOCK: lock_q <= {2'd0, pwdata_i[29:24], 2'd0, pwdata_i[21:16], 4'd0, pwdata_i[11:0]};
+        A_GEAR: gear_q <= {pwdata_i[25:16], 11'd0, pwdata_i[4:0]};
         default: ;
       endcase
     end
@@ -586,6 +594,8 @@ module als_csr (
   assign csr_acq_ki_o = loop_q[7:4];
   assign csr_trk_kp_o = loop_q[11:8];
   assign csr_trk_ki_o = loop_q[15:12];
+  assign csr_trk_ki2_o = gear_q[4:0];
+  assign csr_gear_len_o = gear_q[25:16];
   assign csr_acq_len_o = loop_q[25:16];
   assign csr_preeq_o = preeq_q;
   assign csr_lock_thr_o = lock_q[7:0];

@@ -56,6 +56,11 @@ localparam integer ALS_LOOP_DLY_ACQ = 10;
 localparam integer ALS_LOOP_DLY_TRK = 16;
 localparam integer ALS_LOOP_ACQ_START = 6;
 localparam integer ALS_LOOP_W_MAX = (1 << (ALS_TAU_FRAC - 2)) - 1;
+localparam integer ALS_LOOP_INT_FRAC = 8;
+localparam integer ALS_LOOP_INT_W = 24;
+localparam integer ALS_LOOP_INT_MAX = (1 << (ALS_LOOP_INT_W - 1)) - (1 << ALS_LOOP_INT_FRAC);
+localparam integer ALS_LOOP_KI_W = 5;
+localparam integer ALS_LOOP_GEAR_W = 10;
 
 // fixed pipeline offsets
 localparam integer ALS_INTAKE_LAT = 2;

@@ -9,6 +9,8 @@ module als_itr_loop (
     input wire [3:0] csr_acq_ki_i,
     input wire [3:0] csr_trk_kp_i,
     input wire [3:0] csr_trk_ki_i,
+    input wire [4:0] csr_trk_ki2_i,
+    input wire [9:0] csr_gear_len_i,
     input wire [9:0] csr_acq_len_i,
     input wire [7:0] csr_lock_thr_i,
     input wire [3:0] csr_lock_down_i,
@@ -28,14 +30,23 @@ module als_itr_loop (
 
   localparam integer AGE_W = 12;
   localparam integer TERM_W = ALS_TED_W + 15;
-  localparam integer INT_W = 16;
   localparam integer SUM_W = TERM_W + 1;
+  localparam integer INT_W = ALS_LOOP_INT_W;
+  localparam integer FRAC = ALS_LOOP_INT_FRAC;
+  localparam integer KI_W = ALS_LOOP_KI_W;
+  localparam integer GEAR_W = ALS_LOOP_GEAR_W;
+  localparam integer SHIFT_W = ALS_TED_W + (1 << KI_W) - 1;
+  localparam integer TERM_LIMIT = (1 << (TERM_W - 1)) - 1;
+  localparam integer TERM_FLOOR = -TERM_LIMIT;
+  localparam signed [TERM_W-1:0] TERM_MAX = TERM_LIMIT[TERM_W-1:0];
+  localparam signed [TERM_W-1:0] TERM_MIN = TERM_FLOOR[TERM_W-1:0];
+  localparam [KI_W-1:0] KI_FRAC = FRAC[KI_W-1:0];
   localparam [AGE_W-1:0] AGE_MAX = {1'b0, {(AGE_W - 1) {1'b1}}};
   localparam [AGE_W-1:0] AGE_TWO = 2;
   localparam [AGE_W-1:0] AGE_THREE = 3;
   localparam [AGE_W-1:0] ACQ_DLY = ALS_LOOP_DLY_ACQ[AGE_W-1:0];
   localparam [AGE_W-1:0] TRK_DLY = ALS_LOOP_DLY_TRK[AGE_W-1:0];
-  localparam integer INT_LIMIT = 32767;
+  localparam integer INT_LIMIT = ALS_LOOP_INT_MAX;
   localparam integer INT_FLOOR = -INT_LIMIT;
   localparam signed [SUM_W-1:0] INT_MAX = INT_LIMIT[SUM_W-1:0];
   localparam signed [SUM_W-1:0] INT_MIN = INT_FLOOR[SUM_W-1:0];
@@ -82,7 +93,8 @@ module als_itr_loop (
   wire acq_restart = pre_q && !len_zero;
   wire acq_first = age_ahead < acq_len + ACQ_DLY;
   wire acq_mode = age_ahead >= ACQ_DLY && (acq_first || acq_restart || acq_left_q != {LEN_W{1'b0}});
-  wire trk_mode = frm_ted_vld_i && age_ahead >= TRK_DLY && !mode_q[MODE_DLY-1] && !acq_mode;
+  // a tracking error is dropped when any acquisition cycle lies between its cycle and the applying one
+  wire trk_mode = frm_ted_vld_i && age_ahead >= TRK_DLY && mode_q == {MODE_DLY{1'b0}} && !acq_mode;
   wire acq_apply = eq_xrd_i && acq_mode;
   wire trk_apply = eq_xrd_i && trk_mode;
 
@@ -104,11 +116,35 @@ module als_itr_loop (
     end
   end
 
+  // gear count, restarted at a read start and by every applied acquisition error
+  reg [GEAR_W-1:0] gear_q;
+  wire gear_fast = gear_q < csr_gear_len_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gear_q <= {GEAR_W{1'b0}};
+    end else if (read_start || acq_apply) begin
+      gear_q <= {GEAR_W{1'b0}};
+    end else if (trk_apply && gear_fast) begin
+      gear_q <= gear_q + 1'b1;
+    end
+  end
+
   // error and gains of the cycle
   wire [ALS_TED_W-1:0] err = acq_apply ? ted_acq_s10_i : (trk_apply ? frm_ted_i : {ALS_TED_W{1'b0}});
   wire [3:0] kp = acq_apply ? csr_acq_kp_i : csr_trk_kp_i;
-  wire [3:0] ki = acq_apply ? csr_acq_ki_i : csr_trk_ki_i;
+  wire [KI_W-1:0] ki_acq = {1'b0, csr_acq_ki_i} + KI_FRAC;
+  wire [KI_W-1:0] ki_fast = {1'b0, csr_trk_ki_i} + KI_FRAC;
+  wire [KI_W-1:0] ki = acq_apply ? ki_acq : (gear_fast ? ki_fast : csr_trk_ki2_i);
   wire signed [TERM_W-1:0] err_wide = {{(TERM_W - ALS_TED_W) {err[ALS_TED_W-1]}}, err};
+  wire signed [SHIFT_W-1:0] err_long = {{(SHIFT_W - ALS_TED_W) {err[ALS_TED_W-1]}}, err};
+  wire signed [SHIFT_W-1:0] intg_long = err_long <<< ki;
+
+  // The integral term is saturated to the width of the proportional term. Any term that large moves I
+  // from anywhere in its range past the opposite limit, so the clamp below gives the same result.
+  wire intg_fits = intg_long[SHIFT_W-1:TERM_W-1] == {(SHIFT_W - TERM_W + 1) {intg_long[SHIFT_W-1]}};
+  wire signed [TERM_W-1:0] intg_term = intg_fits ? intg_long[TERM_W-1:0] :
+      (intg_long[SHIFT_W-1] ? TERM_MIN : TERM_MAX);
 
   reg signed [TERM_W-1:0] prop_s1;
   reg signed [TERM_W-1:0] intg_s1;
@@ -119,7 +155,7 @@ module als_itr_loop (
       intg_s1 <= {TERM_W{1'b0}};
     end else begin
       prop_s1 <= err_wide <<< kp;
-      intg_s1 <= err_wide <<< ki;
+      intg_s1 <= intg_term;
     end
   end
 
@@ -129,9 +165,13 @@ module als_itr_loop (
   // A read start on the port zeroes the integrator of the cycle after it, the first one that can
   // still be corrected.
   reg signed [INT_W-1:0] int_q;
-  wire signed [SUM_W-1:0] int_use = eq_xsor_i ? {SUM_W{1'b0}} : {{(SUM_W - INT_W) {int_q[INT_W-1]}}, int_q};
-  wire signed [SUM_W-1:0] int_sum = int_use + {intg_s1[TERM_W-1], intg_s1};
-  wire signed [SUM_W-1:0] w_sum = int_use + {prop_s1[TERM_W-1], prop_s1};
+  wire signed [INT_W-1:0] int_use = eq_xsor_i ? {INT_W{1'b0}} : int_q;
+  wire signed [SUM_W-1:0] int_sum = {{(SUM_W - INT_W) {int_use[INT_W-1]}}, int_use} +
+      {intg_s1[TERM_W-1], intg_s1};
+  wire signed [SUM_W-1:0] int_word = {
+    {(SUM_W - INT_W + FRAC) {int_use[INT_W-1]}}, int_use[INT_W-1:FRAC]
+  };
+  wire signed [SUM_W-1:0] w_sum = int_word + {prop_s1[TERM_W-1], prop_s1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -66,6 +66,8 @@ module als_top (
   wire [3:0] csr_acq_ki;
   wire [3:0] csr_trk_kp;
   wire [3:0] csr_trk_ki;
+  wire [4:0] csr_trk_ki2;
+  wire [9:0] csr_gear_len;
   wire [9:0] csr_acq_len;
   wire [23:0] csr_preeq;
   wire [7:0] csr_lock_thr;
@@ -205,6 +207,8 @@ module als_top (
       .csr_acq_ki_o    (csr_acq_ki),
       .csr_trk_kp_o    (csr_trk_kp),
       .csr_trk_ki_o    (csr_trk_ki),
+      .csr_trk_ki2_o   (csr_trk_ki2),
+      .csr_gear_len_o  (csr_gear_len),
       .csr_acq_len_o   (csr_acq_len),
       .csr_preeq_o     (csr_preeq),
       .csr_lock_thr_o  (csr_lock_thr),
@@ -316,6 +320,8 @@ module als_top (
       .csr_acq_ki_i   (csr_acq_ki),
       .csr_trk_kp_i   (csr_trk_kp),
       .csr_trk_ki_i   (csr_trk_ki),
+      .csr_trk_ki2_i  (csr_trk_ki2),
+      .csr_gear_len_i (csr_gear_len),
       .csr_acq_len_i  (csr_acq_len),
       .csr_preeq_i    (csr_preeq),
       .csr_lock_thr_i (csr_lock_thr),

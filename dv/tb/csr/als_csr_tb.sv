@@ -36,7 +36,8 @@ module als_csr_tb;
   wire  [      6:0] csr_coef_addr;
   wire              csr_coef_wr;
   wire  [      9:0] csr_coef_wdata;
-  wire  [      9:0] csr_open_10         [0:3];
+  wire  [      9:0] csr_open_10         [0:4];
+  wire  [      4:0] csr_open_5;
   wire  [      3:0] csr_open_4          [0:6];
   wire  [      5:0] csr_open_6          [0:1];
   wire  [      7:0] csr_open_8          [0:1];
@@ -76,6 +77,8 @@ module als_csr_tb;
       .csr_acq_ki_o    (csr_open_4[2]),
       .csr_trk_kp_o    (csr_open_4[3]),
       .csr_trk_ki_o    (csr_open_4[4]),
+      .csr_trk_ki2_o   (csr_open_5),
+      .csr_gear_len_o  (csr_open_10[4]),
       .csr_acq_len_o   (csr_open_10[0]),
       .csr_preeq_o     (csr_preeq),
       .csr_lock_thr_o  (csr_open_8[0]),

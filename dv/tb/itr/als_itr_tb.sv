@@ -8,6 +8,7 @@ module als_itr_tb;
   localparam int PRE_LAT = 13;
   localparam int PRE_END_GUARD = 8;
   localparam int unsigned LOCK_RESET = 32'h0C28_0330;
+  localparam int unsigned GEAR_RESET = 32'h03FF_000A;
   localparam int ERROR_PRINT_LIMIT = 30;
   localparam real PI = 3.14159265358979;
   localparam int W_MAX = (1 << 22) - 1;
@@ -71,6 +72,8 @@ module als_itr_tb;
   logic [ 3:0] acq_ki;
   logic [ 3:0] trk_kp;
   logic [ 3:0] trk_ki;
+  logic [ 4:0] trk_ki2;
+  logic [ 9:0] gear_len;
   logic [ 9:0] acq_len;
   logic [23:0] preeq;
   logic [ 7:0] lock_thr;
@@ -101,6 +104,8 @@ module als_itr_tb;
       .csr_acq_ki_i   (acq_ki),
       .csr_trk_kp_i   (trk_kp),
       .csr_trk_ki_i   (trk_ki),
+      .csr_trk_ki2_i  (trk_ki2),
+      .csr_gear_len_i (gear_len),
       .csr_acq_len_i  (acq_len),
       .csr_preeq_i    (preeq),
       .csr_lock_thr_i (lock_thr),
@@ -378,6 +383,8 @@ module als_itr_tb;
     acq_ki    = 4'(tc.acq_ki);
     trk_kp    = 4'(tc.trk_kp);
     trk_ki    = 4'(tc.trk_ki);
+    trk_ki2   = GEAR_RESET[4:0];
+    gear_len  = GEAR_RESET[25:16];
     acq_len   = 10'(tc.acq_len);
     preeq     = tc.preeq[23:0];
     lock_thr  = tc.lock[7:0];
