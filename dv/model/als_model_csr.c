@@ -44,6 +44,7 @@ void als_csr_reset(als_csr_t *r)
     r->preeq = 0x00004000u;
     r->lms = 10;
     r->lock = 0x0C280330u;
+    r->gear = ALS_GEAR_RESET;
     r->active = 0;
     r->bank_state[0] = ALS_BK_ACTIVE;
     r->bank_state[1] = ALS_BK_FREE;
@@ -79,6 +80,8 @@ void als_csr_loop_cfg(const als_csr_t *r, als_loop_cfg_t *cfg)
     cfg->trk_kp = (r->loop >> 8) & 15;
     cfg->trk_ki = (r->loop >> 12) & 15;
     cfg->acq_len = (r->loop >> 16) & 1023;
+    cfg->trk_ki2 = r->gear & 31;
+    cfg->gear_len = (r->gear >> 16) & 1023;
     cfg->preeq[0] = als_sext(r->preeq, 8);
     cfg->preeq[1] = als_sext(r->preeq >> 8, 8);
     cfg->preeq[2] = als_sext(r->preeq >> 16, 8);
@@ -499,6 +502,11 @@ void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t
         if (write)
             r->lock = data & 0x3F3F0FFFu;
         *value = r->lock;
+        break;
+    case 0x34:
+        if (write)
+            r->gear = data & 0x03FF001Fu;
+        *value = r->gear;
         break;
     case 0x40:
     case 0x44:

@@ -165,12 +165,15 @@ int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state,
 #define ALS_LOOP_ACQ_START 6
 #define ALS_LOCK_MAX 63
 #define ALS_SLIP_GAP 64
+#define ALS_GEAR_RESET 0x03FF000Au
 
 typedef struct {
     int acq_kp;
     int acq_ki;
     int trk_kp;
     int trk_ki;
+    int trk_ki2;
+    int gear_len;
     int acq_len;
     int preeq[3];
     int lock_thr;
@@ -194,6 +197,7 @@ typedef struct {
     int64_t c0;
     int in_read;
     int guard;
+    int gear_count;
     int lock;
     int lock_count;
     int64_t acq_start[ALS_ACQ_STARTS];
@@ -276,6 +280,7 @@ typedef struct {
     uint32_t sync[2];
     uint32_t det;
     uint32_t loop;
+    uint32_t gear;
     uint32_t preeq;
     uint32_t lms;
     uint32_t lock;

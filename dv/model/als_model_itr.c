@@ -8,7 +8,8 @@
 #define TAU_SLIP2 (TAU_ONE + (TAU_ONE >> 3))
 #define TAU_SLIP1 (-(TAU_ONE >> 3))
 #define W_MAX ((TAU_ONE >> 2) - 1)
-#define I_MAX ((TAU_ONE >> 9) - 1)
+#define I_FRAC 8
+#define I_MAX (((int64_t)1 << 23) - 256)
 #define TAU_LO (-3 * (TAU_ONE >> 3))
 #define TAU_HI (11 * (TAU_ONE >> 3) - 1)
 
@@ -56,6 +57,12 @@ static int loop_acq_cycle(const als_loop_t *l, const als_loop_cfg_t *cfg, int64_
     return 0;
 }
 
+/* first tracking cycle after an interval */
+static int loop_acq_end(const als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c)
+{
+    return !loop_acq_cycle(l, cfg, c) && loop_acq_cycle(l, cfg, c - 1);
+}
+
 void als_loop_post(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c_apply, int err, int acq)
 {
     int slot = (int)(c_apply & 31);
@@ -79,18 +86,33 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     int64_t et = trk_vld ? l->err_trk[slot] : 0;
     int64_t p;
     int64_t w;
+    int kt;
     int lane;
+    int64_t x;
 
     l->err_acq_vld[slot] = 0;
     l->err_trk_vld[slot] = 0;
 
-    /* gains */
+    /* cycles e + 10 to e + 15 after an interval apply no tracking error, which matters for ACQ_LEN below 6 */
+    for (x = c - 15; x <= c - 10; x++)
+        if (loop_acq_end(l, cfg, x)) {
+            trk_vld = 0;
+            et = 0;
+        }
+
+    /* gains, the integrator in 2^-32 bit per bit */
     p = ea * ((int64_t)1 << cfg->acq_kp) + et * ((int64_t)1 << cfg->trk_kp);
-    w = l->integ + p;
+    w = als_asr(l->integ, I_FRAC) + p;
     w = w > W_MAX ? W_MAX : (w < -W_MAX ? -W_MAX : w);
     l->word = w;
-    l->integ += ea * ((int64_t)1 << cfg->acq_ki) + et * ((int64_t)1 << cfg->trk_ki);
+    /* the fast gear restarts at the end of every interval */
+    if (loop_acq_end(l, cfg, c))
+        l->gear_count = 0;
+    kt = l->gear_count < cfg->gear_len ? cfg->trk_ki + I_FRAC : cfg->trk_ki2;
+    l->integ += ea * ((int64_t)1 << (cfg->acq_ki + I_FRAC)) + et * ((int64_t)1 << kt);
     l->integ = l->integ > I_MAX ? I_MAX : (l->integ < -I_MAX ? -I_MAX : l->integ);
+    if (trk_vld && l->gear_count < cfg->gear_len)
+        l->gear_count++;
 
     /* lock count */
     if (trk_vld) {
@@ -256,6 +278,8 @@ static void loop_cfg_default(als_loop_cfg_t *cfg)
     cfg->acq_ki = 4;
     cfg->trk_kp = 9;
     cfg->trk_ki = 2;
+    cfg->trk_ki2 = (int)(ALS_GEAR_RESET & 31u);
+    cfg->gear_len = (int)((ALS_GEAR_RESET >> 16) & 1023u);
     cfg->acq_len = 75;
     cfg->preeq[0] = 0;
     cfg->preeq[1] = 64;
@@ -292,6 +316,14 @@ void als_mdl_itr_config(void *h, int acq_kp, int acq_ki, int trk_kp, int trk_ki,
     u->it.cfg.lock_down = (int)((lock >> 8) & 15u);
     u->it.cfg.lock_on = (int)((lock >> 16) & 63u);
     u->it.cfg.lock_off = (int)((lock >> 24) & 63u);
+}
+
+void als_mdl_itr_gear(void *h, unsigned gear)
+{
+    itr_unit_t *u = (itr_unit_t *)h;
+
+    u->it.cfg.trk_ki2 = (int)(gear & 31u);
+    u->it.cfg.gear_len = (int)((gear >> 16) & 1023u);
 }
 
 void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, int ted_trk, int ted_trk_vld,

@@ -533,6 +533,8 @@ static void slip_guard_words_test(void)
     cfg.acq_ki = 15;
     cfg.trk_kp = 15;
     cfg.trk_ki = 15;
+    cfg.trk_ki2 = 15;
+    cfg.gear_len = 1023;
     cfg.lock_thr = 48;
     cfg.lock_down = 3;
     cfg.lock_on = 40;
@@ -594,6 +596,7 @@ static void slip_guard_tone_test(void)
     char what[256];
 
     als_mdl_itr_config(h, 15, 15, 15, 15, 1023, 0x00004000u, 0x0C280330u);
+    als_mdl_itr_gear(h, 0x03FF001Fu);
     for (c = 0; c < 1500000; c++) {
         int kind;
         int bin;
@@ -642,6 +645,174 @@ static void slip_guard_tone_test(void)
     printf("%s\n", what);
     check(t.slips > 1000 && t.close == 0 && t.doubles == 0 && t.outside == 0 && t.gap_min == ALS_SLIP_GAP, what);
     als_mdl_itr_free(h);
+}
+
+/* loop filter against a separate reading of the rule: errors applied 10 and 16 cycles late by the mode of
+   their own cycle, none in e + 10 to e + 15 after an interval ending at e, the integrator in 2^-32 units,
+   and the fast gear counted from each e */
+static int64_t floor_shift(int64_t x, int n)
+{
+    return x >= 0 ? x / ((int64_t)1 << n) : -((-x + ((int64_t)1 << n) - 1) / ((int64_t)1 << n));
+}
+
+static int64_t clamp64(int64_t x, int64_t limit) { return x > limit ? limit : (x < -limit ? -limit : x); }
+
+static int acquiring(const long *starts, int count, int length, long c)
+{
+    int i;
+
+    for (i = count - 1; i >= 0; i--)
+        if (starts[i] <= c)
+            return c < starts[i] + length;
+    return 0;
+}
+
+static void gear_random_test(void)
+{
+    enum { CYCLES = 6000, STARTS = 24 };
+    static int err_acq[CYCLES];
+    static int err_trk[CYCLES];
+    const int64_t integ_max = ((int64_t)1 << 23) - 256;
+    als_loop_cfg_t cfg;
+    als_loop_t loop;
+    als_loop_slots_t slots;
+    unsigned seed = 4242;
+    long mismatches = 0;
+    long slow = 0;
+    long fast = 0;
+    long clamped = 0;
+    long dropped = 0;
+    int read;
+    char what[256];
+
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.lock_thr = 48;
+    cfg.lock_down = 3;
+    cfg.lock_on = 40;
+    cfg.lock_off = 12;
+    for (read = 0; read < 120; read++) {
+        long starts[STARTS];
+        int nstarts = 1;
+        int64_t integ = 0;
+        int count = 0;
+        long c;
+
+        cfg.acq_kp = (int)(rand24(&seed) % 16u);
+        cfg.acq_ki = (int)(rand24(&seed) % 16u);
+        cfg.trk_kp = (int)(rand24(&seed) % 16u);
+        cfg.trk_ki = (int)(rand24(&seed) % 16u);
+        cfg.trk_ki2 = (int)(rand24(&seed) % 32u);
+        cfg.acq_len = (int)(rand24(&seed) % 4u == 0 ? rand24(&seed) % 20u : rand24(&seed) % 200u);
+        cfg.gear_len = (int)(read % 5 == 0 ? 1023u : (read % 5 == 1 ? 0u : rand24(&seed) % 1024u));
+        als_loop_start(&loop, 0);
+        starts[0] = 0;
+        for (c = 0; c < CYCLES; c++) {
+            int magnitude = read % 3 == 0 ? 1023 : 15;
+            int64_t ea = 0;
+            int64_t et = 0;
+            int acq_applied;
+            int trk_applied;
+            int64_t w;
+            long x;
+            int kt;
+
+            err_acq[c] = (int)(rand24(&seed) % (2u * magnitude + 1)) - magnitude;
+            err_trk[c] = (int)(rand24(&seed) % (2u * magnitude + 1)) - magnitude;
+            if (nstarts < STARTS && rand24(&seed) % 400u == 0) {
+                starts[nstarts++] = c + ALS_LOOP_ACQ_START;
+                als_loop_acq_start(&loop, c + ALS_LOOP_ACQ_START);
+            }
+            als_loop_post(&loop, &cfg, c + ALS_LOOP_DLY_ACQ, err_acq[c], 1);
+            als_loop_post(&loop, &cfg, c + ALS_LOOP_DLY_TRK, err_trk[c], 0);
+            als_loop_cycle(&loop, &cfg, c, &slots);
+
+            acq_applied = c >= ALS_LOOP_DLY_ACQ && acquiring(starts, nstarts, cfg.acq_len, c - ALS_LOOP_DLY_ACQ);
+            trk_applied = c >= ALS_LOOP_DLY_TRK && !acq_applied &&
+                          !acquiring(starts, nstarts, cfg.acq_len, c - ALS_LOOP_DLY_TRK);
+            for (x = c - 15; x <= c - 10; x++)
+                if (x > 0 && trk_applied && !acquiring(starts, nstarts, cfg.acq_len, x) &&
+                    acquiring(starts, nstarts, cfg.acq_len, x - 1)) {
+                    trk_applied = 0;
+                    dropped++;
+                }
+            if (acq_applied)
+                ea = err_acq[c - ALS_LOOP_DLY_ACQ];
+            if (trk_applied)
+                et = err_trk[c - ALS_LOOP_DLY_TRK];
+
+            w = floor_shift(integ, 8) + ea * ((int64_t)1 << cfg.acq_kp) + et * ((int64_t)1 << cfg.trk_kp);
+            w = clamp64(w, (1 << 22) - 1);
+            if (c > 0 && !acquiring(starts, nstarts, cfg.acq_len, c) && acquiring(starts, nstarts, cfg.acq_len, c - 1))
+                count = 0;
+            kt = count < cfg.gear_len ? cfg.trk_ki + 8 : cfg.trk_ki2;
+            if (trk_applied && count < cfg.gear_len)
+                fast++;
+            else if (trk_applied)
+                slow++;
+            integ = clamp64(integ + ea * ((int64_t)1 << (cfg.acq_ki + 8)) + et * ((int64_t)1 << kt), integ_max);
+            if (trk_applied)
+                count++;
+            if (integ == integ_max || integ == -integ_max)
+                clamped++;
+            if (loop.word != w || loop.integ != integ)
+                mismatches++;
+        }
+    }
+    snprintf(what, sizeof(what),
+             "loop filter with gear: %d reads, %ld fast and %ld slow tracking errors, %ld dropped after an interval, "
+             "%ld cycles at the integrator limit, %ld mismatches",
+             read, fast, slow, dropped, clamped, mismatches);
+    printf("%s\n", what);
+    check(mismatches == 0 && fast > 10000 && slow > 10000 && clamped > 0 && dropped > 0, what);
+}
+
+/* a constant tracking error of one: 2^(TRK_KI + 8) for GEAR_LEN errors after each interval, then 2^TRK_KI2 */
+static void gear_directed_test(int gear_len)
+{
+    als_loop_cfg_t cfg;
+    als_loop_t loop;
+    als_loop_slots_t slots;
+    int64_t prev = 0;
+    long c;
+    long bad = 0;
+    long steps[3] = {0, 0, 0};
+    char what[160];
+
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.trk_ki = 2;
+    cfg.trk_ki2 = 3;
+    cfg.gear_len = gear_len;
+    cfg.acq_len = 20;
+    cfg.lock_on = 40;
+    als_loop_start(&loop, 0);
+    als_loop_acq_start(&loop, 2000);
+    for (c = 0; c < 4000; c++) {
+        int64_t want;
+        int64_t step;
+        als_loop_post(&loop, &cfg, c + ALS_LOOP_DLY_ACQ, 0, 1);
+        als_loop_post(&loop, &cfg, c + ALS_LOOP_DLY_TRK, 1, 0);
+        als_loop_cycle(&loop, &cfg, c, &slots);
+        step = loop.integ - prev;
+        prev = loop.integ;
+
+        /* intervals 0..19 and 2000..2019; the tracking errors of 1984..1993 land before the second
+           interval's first acquisition error */
+        if (c < 36 || (c >= 2010 && c < 2036))
+            want = 0;
+        else if ((c < 2000 && c - 36 < gear_len) || (c >= 2036 && c - 2036 < gear_len))
+            want = 1 << 10;
+        else
+            want = 1 << 3;
+        if (step != want)
+            bad++;
+        steps[want == 0 ? 0 : (want == 8 ? 2 : 1)]++;
+        if (loop.word != floor_shift(loop.integ - step, 8) + (c >= 36 && !(c >= 2010 && c < 2036)))
+            bad++;
+    }
+    snprintf(what, sizeof(what), "gear of GEAR_LEN %d: %ld held, %ld fast, %ld slow cycles, %ld wrong", gear_len,
+             steps[0], steps[1], steps[2], bad);
+    printf("%s\n", what);
+    check(bad == 0, what);
 }
 
 /* branch metric against the expected values in double */
@@ -1115,6 +1286,10 @@ static void register_test(void)
     als_mdl_apb_write(m, 0x0033, 0x5A);
     idle(m, 1);
     check(als_mdl_apb_read(m, 0x0030, &err) == 0x5Au, "address bits 1:0 ignored on writes");
+    check(als_mdl_apb_read(m, 0x0034, &err) == 0x03FF000Au && err == 0, "GEAR reset value");
+    als_mdl_apb_write(m, 0x0034, 0xFFFFFFFFu);
+    idle(m, 1);
+    check(als_mdl_apb_read(m, 0x0034, &err) == 0x03FF001Fu && err == 0, "GEAR holds TRK_KI2 and GEAR_LEN only");
     als_mdl_apb_write(m, 0x2400 + 4 * 7 + 2, 0x000000F3u);
     idle(m, 1);
     als_mdl_apb_write(m, 0x2A00 + 4 * 33 + 1, 0x12345680u);
@@ -1838,6 +2013,10 @@ int main(int argc, char **argv)
     farrow_test();
     slip_guard_words_test();
     slip_guard_tone_test();
+    gear_random_test();
+    gear_directed_test(5);
+    gear_directed_test(0);
+    gear_directed_test(1023);
     bm_test();
     random_spread_test();
 
