@@ -9,7 +9,8 @@
 #include <string.h>
 
 #define TAU_UNIT (1.0 / 16777216.0)
-#define INTEGRATOR_LIMIT (32767.0 * TAU_UNIT)
+#define INTEGRATOR_UNIT (1.0 / 4294967296.0)
+#define INTEGRATOR_LIMIT (8388352.0 * INTEGRATOR_UNIT)
 #define SLIP_GAP 64
 #define TAU_LO (-3.0 / 8.0)
 #define TAU_HI (11.0 / 8.0 - TAU_UNIT)
@@ -23,6 +24,8 @@ void als_twin_default(struct als_twin_config *cfg) {
   cfg->acq_ki = 4;
   cfg->trk_kp = 9;
   cfg->trk_ki = 2;
+  cfg->trk_ki2 = 10;
+  cfg->gear_len = 1023;
   cfg->acq_len = 75;
   cfg->ted_target = 1;
   cfg->preeq[1] = 64;
@@ -278,13 +281,16 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
 
   for (c = 0; c < cycles; c++) {
     double ea = 0.0, et = 0.0, word;
-    int lane;
+    int lane, kt = cfg->trk_ki + 8;
 
-    /* loop filter */
+    /* loop filter, the fast gear for the first gear_len tracking errors */
     if (c >= ACQ_DELAY && c - ACQ_DELAY < cfg->acq_len) ea = error[c - ACQ_DELAY];
-    if (c >= TRK_DELAY && c - TRK_DELAY >= cfg->acq_len) et = error[c - TRK_DELAY];
+    if (c >= TRK_DELAY && c - TRK_DELAY >= cfg->acq_len) {
+      et = error[c - TRK_DELAY];
+      if (c - TRK_DELAY - cfg->acq_len >= cfg->gear_len) kt = cfg->trk_ki2;
+    }
     word = integrator + (ldexp(ea, cfg->acq_kp) + ldexp(et, cfg->trk_kp)) * TAU_UNIT;
-    integrator += (ldexp(ea, cfg->acq_ki) + ldexp(et, cfg->trk_ki)) * TAU_UNIT;
+    integrator += ldexp(ea, cfg->acq_ki) * TAU_UNIT + ldexp(et, kt) * INTEGRATOR_UNIT;
     if (integrator > INTEGRATOR_LIMIT) integrator = INTEGRATOR_LIMIT;
     if (integrator < -INTEGRATOR_LIMIT) integrator = -INTEGRATOR_LIMIT;
     if (cfg->true_phase) word = cfg->word;

@@ -33,6 +33,7 @@ struct als_twin_config {
   double coef[4][ALS_TWIN_TAPS];
   double g0, g1, f0, f1, c0, c1, d0, d1;
   int acq_kp, acq_ki, trk_kp, trk_ki, acq_len;
+  int trk_ki2, gear_len;
   double preeq[3];
   int bm_shift;
   int ted_target;
