@@ -49,8 +49,14 @@ twin-alltrans: $(CHAN_BUILD)/run_twin
 LOCK_SEEDS = $(shell awk '$$1 == "lock_pos" { printf " %s:5e-4", $$2 } $$1 == "lock_neg" { printf " %s:-5e-4", $$2 }' \
   dv/tests/lock_tests.txt)
 
+# and at the start of every data field of the zero-noise reads of all_transition, long_runs_t1 and long_runs_t2
+LOOP_RUNS := 23:2e-4:0 63:2e-4:1 64:2e-4:2
+
+# LOOP_GEAR sets the GEAR register of the loop-freq and loop-lock reads
+LOOP_GEAR_ARG = $(if $(LOOP_GEAR),gear=$(LOOP_GEAR))
+
 loop-freq: $(CHAN_BUILD)/run_twin
-	$(CHAN_BUILD)/run_twin loop-freq dv/tests/cases/bank_default.txt 3 $(LOCK_SEEDS)
+	$(CHAN_BUILD)/run_twin loop-freq dv/tests/cases/bank_default.txt 3 $(LOOP_GEAR_ARG) $(LOCK_SEEDS) $(LOOP_RUNS)
 
 # known-data lms over two sectors of 1010 (all_transition_lms's channel) and of random data, at zero noise
 lms-alltrans: $(CHAN_BUILD)/run_twin
@@ -58,4 +64,4 @@ lms-alltrans: $(CHAN_BUILD)/run_twin
 
 # the figures of make lock on the bit-exact model, three-sector reads on the seeds, offsets and phases of make lock
 loop-lock: $(CHAN_BUILD)/run_twin
-	$(CHAN_BUILD)/run_twin loop-lock dv/tests/cases/bank_default.txt 3 $(LOCK_SEEDS)
+	$(CHAN_BUILD)/run_twin loop-lock dv/tests/cases/bank_default.txt 3 $(LOOP_GEAR_ARG) $(LOCK_SEEDS)

@@ -298,9 +298,19 @@ static void media_read_open(struct media_read *rd, int seed, double snr_db, int 
   rd->stop = (media_sector_start(sectors) + 128) & ~1L;
 }
 
-/* loop integrator of the bit-exact model after each intake cycle, when set */
+/* loop integrator of the bit-exact model after each intake cycle, when set, in 2^-32 bit per bit */
+#define INTEGRATOR_UNIT 4294967296.0
 static int64_t *integrator_trace;
 static long integrator_cycles;
+
+/* GEAR word of the loop-freq and loop-lock reads, given as gear=<word>; the reset value otherwise */
+static unsigned loop_gear = ALS_GEAR_RESET;
+
+static int gear_argument(const char *arg) {
+  if (strncmp(arg, "gear=", 5)) return 0;
+  loop_gear = (unsigned)strtoul(arg + 5, NULL, 0);
+  return 1;
+}
 
 /* register pairs of a bank file written into bank 1, -1 when the file cannot be opened */
 static int load_bank_file(void *m, const char *path) {
@@ -328,6 +338,7 @@ static void *model_read(struct media_read *rd, const char *bank_path, const char
   als_mdl_apb_write(m, 0x0004, 4);
   als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
   if (frame) als_mdl_apb_write(m, 0x0014, frame);
+  als_mdl_apb_write(m, 0x0034, loop_gear);
   for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
   for (c = 0; c < cycles; c++) {
     long k = 2 * c;
@@ -622,7 +633,7 @@ static void loop_report(const struct media_read *rd, const int *taus, long count
     next_end = (long)ceil(als_chan_t2_instant(rd->chan, end_bit));
     if (index == next_end || (data0 >= 0 && (k - data0) % TRACE_STEP == 0)) {
       long cycle = index / 2;
-      double frequency = cycle < integrator_cycles ? (double)integrator_trace[cycle] / 16777216.0 - offset : 0;
+      double frequency = cycle < integrator_cycles ? (double)integrator_trace[cycle] / INTEGRATOR_UNIT - offset : 0;
       printf("  bit %6ld%s phase error %+.3f bit, integrator error %+.2e bit per bit\n", index,
              index == next_end ? " (track-2 preamble end)" : "", error - reference, frequency);
     }
@@ -816,35 +827,58 @@ static double lock_phase_of(int seed) {
   return (double)(value % 100000u) / 100000.0;
 }
 
-/* The loop integrator's frequency error and the phase error, both against the channel, at the end of every
-   track-2 preamble of a read of full sectors with the default noise, for each seed and offset given */
+/* The loop integrator's frequency error against the channel at the end of every track-2 preamble of a read of
+   full sectors with the default noise, for each seed and offset given; a third field (seed:offset:runs track)
+   reads the zero-noise 1010 and long-run sectors of twin-alltrans instead, and adds the error at the start of
+   every data field, which fails above the 114 units that a 1010 data field needs to coast */
+#define COAST_UNITS 114
+
 static int run_loop_freq(int argc, char **argv) {
-  int sectors = atoi(argv[1]), a, s, t;
-  double worst[2] = {0, 0}, square[2] = {0, 0};
-  long count[2] = {0, 0};
+  int sectors = atoi(argv[1]), a, s, t, result = 0;
+  double worst[2] = {0, 0}, square[2] = {0, 0}, worst_field = 0;
+  long count[2] = {0, 0}, fields = 0;
   if (sectors < 2) return 2;
   for (a = 2; a < argc; a++) {
-    int seed = 0;
-    double offset = 0, phase;
+    int seed = 0, runs_track = -1, read_sectors = sectors;
+    double offset = 0, phase = 0;
     struct media_read rd;
     void *m;
-    if (sscanf(argv[a], "%d:%lf", &seed, &offset) != 2) return 2;
-    phase = lock_phase_of(seed);
-    rd.chan = als_chan_create(seed);
-    als_chan_set(rd.chan, "t2_offset", offset);
-    als_chan_set(rd.chan, "t2_phase", phase);
-    for (s = 0; s <= sectors; s++)
-      for (t = 1; t <= 2; t++) als_chan_write_sector(rd.chan, t, PREAMBLE, SYNC_MARK, SECTOR_BITS, ALS_CHAN_RANDOM);
-    rd.sectors = sectors;
-    rd.start = READ_LEAD;
-    rd.stop = (media_sector_start(sectors) + 128) & ~1L;
+    int given;
+    if (gear_argument(argv[a])) continue;
+    given = sscanf(argv[a], "%d:%lf:%d", &seed, &offset, &runs_track);
+    if (given < 2 || (given == 3 && (runs_track < 0 || runs_track > 2))) return 2;
+    if (given == 3) {
+      runs_read_open(&rd, seed, runs_track, offset);
+      read_sectors = rd.sectors;
+    } else {
+      phase = lock_phase_of(seed);
+      rd.chan = als_chan_create(seed);
+      als_chan_set(rd.chan, "t2_offset", offset);
+      als_chan_set(rd.chan, "t2_phase", phase);
+      for (s = 0; s <= sectors; s++)
+        for (t = 1; t <= 2; t++) als_chan_write_sector(rd.chan, t, PREAMBLE, SYNC_MARK, SECTOR_BITS, ALS_CHAN_RANDOM);
+      rd.sectors = sectors;
+      rd.start = READ_LEAD;
+      rd.stop = (media_sector_start(sectors) + 128) & ~1L;
+    }
     integrator_cycles = rd.stop / 2 + 400;
     integrator_trace = calloc((size_t)integrator_cycles, sizeof(int64_t));
     m = model_read(&rd, argv[0], NULL, 0);
-    for (s = 0; s < sectors; s++) {
+    for (s = 0; s < read_sectors; s++) {
       long index = (long)ceil(als_chan_t2_instant(rd.chan, media_sector_start(s) + PREAMBLE - 1));
-      double error = (double)integrator_trace[index / 2] / 16777216.0 - offset;
+      double error = (double)integrator_trace[index / 2] / INTEGRATOR_UNIT - offset;
       int later = s > 0;
+      if (given == 3) {
+        long field = (long)ceil(als_chan_t2_instant(rd.chan, media_sector_start(s) + HEADER_BITS));
+        double field_error = (double)integrator_trace[field / 2] / INTEGRATOR_UNIT - offset;
+        printf("seed %d runs on track %d offset %+.0e zero noise sector %d: preamble end at bit %ld, integrator error "
+               "%+.0f units; data field start at bit %ld, %+.0f units\n",
+               seed, runs_track, offset, s, index, error * 16777216.0, field, field_error * 16777216.0);
+        if (fabs(field_error) > fabs(worst_field)) worst_field = field_error;
+        if (fabs(field_error) * 16777216.0 > COAST_UNITS) result = 1;
+        fields++;
+        continue;
+      }
       printf("seed %d offset %+.0e phase %.5f sector %d: preamble end at bit %ld, integrator error %+.3e bit per bit "
              "(%+.0f units)\n",
              seed, offset, phase, s, index, error, error * 16777216.0);
@@ -862,7 +896,10 @@ static int run_loop_freq(int argc, char **argv) {
     if (count[t])
       printf("%s sector preambles: %ld, worst integrator error %+.3e bit per bit, rms %.3e bit per bit\n",
              t ? "later" : "first", count[t], worst[t], sqrt(square[t] / count[t]));
-  return 0;
+  if (fields)
+    printf("1010 and long-run data fields: %ld, worst integrator error %+.0f units (limit %d)\n", fields,
+           worst_field * 16777216.0, COAST_UNITS);
+  return result;
 }
 
 /* The figures of make lock on the bit-exact model, for reads of full sectors with the default noise: the lock
@@ -883,7 +920,12 @@ static int run_loop_lock(int argc, char **argv) {
     double *error;
     char line[256];
     unsigned where, value;
-    FILE *bank = fopen(argv[0], "r");
+    FILE *bank;
+    if (gear_argument(argv[a])) {
+      als_mdl_free(m);
+      continue;
+    }
+    bank = fopen(argv[0], "r");
     if (!bank || sscanf(argv[a], "%d:%lf", &seed, &offset) != 2) return 2;
     phase = lock_phase_of(seed);
     rd.chan = als_chan_create(seed);
@@ -903,6 +945,7 @@ static int run_loop_lock(int argc, char **argv) {
     fclose(bank);
     als_mdl_apb_write(m, 0x0004, 4);
     als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+    als_mdl_apb_write(m, 0x0034, loop_gear);
     for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
     for (c = 0; c < cycles; c++) {
       int gate = 2 * c >= rd.start && 2 * c < rd.stop;
