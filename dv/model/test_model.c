@@ -5,6 +5,7 @@
 
 #include "als_chan.h"
 #include "als_model.h"
+#include "als_model_int.h"
 
 #define PREAMBLE 512
 #define SYNC_MARK 0x1ACFFC1Du
@@ -457,6 +458,361 @@ static void farrow_test(void)
     }
     printf("farrow: worst deviation %.3f half-samples, %ld outside the rounding bound\n", worst, worst_violation);
     check(worst_violation == 0, "farrow within its rounding bound");
+}
+
+#define TAU_UNIT 16777216
+#define TAU_LO (-3 * TAU_UNIT / 8)
+#define TAU_HI (11 * TAU_UNIT / 8 - 1)
+
+static unsigned rand24(unsigned *seed)
+{
+    *seed = *seed * 1103515245u + 12345u;
+    return *seed >> 8;
+}
+
+typedef struct {
+    long slips;
+    long close;
+    long doubles;
+    long outside;
+    long clamped;
+    long gap_min;
+    long last;
+} slip_tally_t;
+
+static void tally_tau(slip_tally_t *t, int64_t tau)
+{
+    if (tau < TAU_LO || tau > TAU_HI)
+        t->outside++;
+    if (tau == TAU_LO || tau == TAU_HI)
+        t->clamped++;
+}
+
+static void tally_slip(slip_tally_t *t, long k, int kind)
+{
+    if (!kind)
+        return;
+    t->slips++;
+    if (t->last >= 0 && k - t->last < ALS_SLIP_GAP)
+        t->close++;
+    if (t->last >= 0 && (t->gap_min < 0 || k - t->last < t->gap_min))
+        t->gap_min = k - t->last;
+    t->last = k;
+}
+
+/* error of a drive segment: random, held at either end of the 11-bit range, or alternating */
+static int drive_error(unsigned *seed, int mode, long c)
+{
+    switch (mode) {
+    case 0:
+        return (int)(rand24(seed) & 2047u) - 1024;
+    case 1:
+        return 1023;
+    case 2:
+        return -1024;
+    default:
+        return c & 1 ? 1023 : -1024;
+    }
+}
+
+/* the loop alone with every gain at 15 and free errors of both kinds, reads and acquisition starts */
+static void slip_guard_words_test(void)
+{
+    als_loop_cfg_t cfg;
+    als_loop_t loop;
+    als_loop_slots_t slots;
+    slip_tally_t t = {0, 0, 0, 0, 0, -1, -1};
+    unsigned seed = 2024;
+    long c = 0;
+    long counts = 0;
+    int read;
+    char what[256];
+
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.acq_kp = 15;
+    cfg.acq_ki = 15;
+    cfg.trk_kp = 15;
+    cfg.trk_ki = 15;
+    cfg.trk_ki2 = 15;
+    cfg.gear_len = 1023;
+    cfg.lock_thr = 48;
+    cfg.lock_down = 3;
+    cfg.lock_on = 40;
+    cfg.lock_off = 12;
+    for (read = 0; read < 200; read++) {
+        long cycles = 1 + (long)(rand24(&seed) % 12000u);
+        long c0 = c;
+        long segment = 0;
+        int mode = 0;
+
+        cfg.acq_len = (int)(rand24(&seed) % 1024u);
+        als_loop_start(&loop, c);
+        t.last = -1;
+        for (; c < c0 + cycles; c++) {
+            int lane;
+            if (--segment <= 0) {
+                segment = 1 + (long)(rand24(&seed) % 400u);
+                mode = (int)(rand24(&seed) & 3u);
+            }
+            if (rand24(&seed) % 1500u == 0)
+                als_loop_acq_start(&loop, c + ALS_LOOP_ACQ_START);
+            als_loop_post(&loop, &cfg, c + ALS_LOOP_DLY_ACQ, drive_error(&seed, mode, c), 1);
+            als_loop_post(&loop, &cfg, c + ALS_LOOP_DLY_TRK, drive_error(&seed, mode, c), 0);
+            als_loop_cycle(&loop, &cfg, c, &slots);
+            for (lane = 0; lane < 2; lane++) {
+                tally_slip(&t, 2 * (c - c0) + lane, slots.kind[lane]);
+                tally_tau(&t, slots.tau_bit[lane]);
+            }
+            tally_tau(&t, loop.tau);
+            if (slots.kind[0] && slots.kind[1])
+                t.doubles++;
+            if (slots.n != 2 + (slots.kind[0] == 1) + (slots.kind[1] == 1) - (slots.kind[0] == 2) -
+                              (slots.kind[1] == 2))
+                counts++;
+        }
+    }
+    snprintf(what, sizeof(what),
+             "free loop words: %ld cycles, %ld slips, %ld closer than %d bits, least gap %ld, %ld cycles with two, "
+             "%ld phases outside, %ld at a clamp, %ld sample counts wrong",
+             c, t.slips, t.close, ALS_SLIP_GAP, t.gap_min, t.doubles, t.outside, t.clamped, counts);
+    printf("%s\n", what);
+    check(t.slips > 10000 && t.clamped > 0 && t.close == 0 && t.doubles == 0 && t.outside == 0 && counts == 0 &&
+              t.gap_min == ALS_SLIP_GAP,
+          what);
+}
+
+/* the loop unit at the largest gains on a near-full-scale tone, with free tracking errors and framing starts */
+static void slip_guard_tone_test(void)
+{
+    void *h = als_mdl_itr_create();
+    slip_tally_t t = {0, 0, 0, 0, 0, -1, -1};
+    unsigned seed = 77;
+    long c;
+    long c0 = 0;
+    long bits = 0;
+    int prev_rd = 0;
+    int rd = 0;
+    long left = 0;
+    char what[256];
+
+    als_mdl_itr_config(h, 15, 15, 15, 15, 1023, 0x00004000u, 0x0C280330u);
+    als_mdl_itr_gear(h, 0x03FF001Fu);
+    for (c = 0; c < 1500000; c++) {
+        int kind;
+        int bin;
+        int n;
+        int r1[3];
+        int r2[3];
+        int lock;
+        int x[2];
+        int lane;
+        int64_t tau;
+
+        if (--left <= 0) {
+            rd = !rd;
+            left = rd ? 2000 + (long)(rand24(&seed) % 60000u) : 1 + (long)(rand24(&seed) % 40u);
+        }
+        for (lane = 0; lane < 2; lane++) {
+            double v = 70.0 * sin(M_PI / 2 * (2 * c + lane) + 0.3);
+            x[lane] = v > 63 ? 63 : (v < -64 ? -64 : (int)lrint(v));
+        }
+        als_mdl_itr_cycle(h, rd, x[0] & 127, x[1] & 127, x[0] & 127, x[1] & 127,
+                          (int)(rand24(&seed) & 2047u), (int)(rand24(&seed) & 1u), &kind, &bin, &n, r1, r2, &lock);
+        if (rd && rand24(&seed) % 3000u == 0)
+            als_mdl_itr_pre2(h);
+        tau = als_mdl_itr_tau(h);
+        if (rd)
+            tally_tau(&t, tau);
+
+        /* outputs of the previous cycle */
+        if (prev_rd) {
+            if (c - 1 == c0)
+                t.last = -1;
+            for (lane = 0; lane < 2; lane++)
+                tally_slip(&t, 2 * (c - 1 - c0) + lane, (kind >> (2 * lane)) & 3);
+            if ((kind & 3) && (kind >> 2))
+                t.doubles++;
+            bits += 2;
+        }
+        if (rd && !prev_rd)
+            c0 = c;
+        prev_rd = rd;
+    }
+    snprintf(what, sizeof(what),
+             "tone at the largest gains: %ld bits, %ld slips, %ld closer than %d bits, least gap %ld, %ld cycles "
+             "with two, %ld phases outside, %ld at a clamp",
+             bits, t.slips, t.close, ALS_SLIP_GAP, t.gap_min, t.doubles, t.outside, t.clamped);
+    printf("%s\n", what);
+    check(t.slips > 1000 && t.close == 0 && t.doubles == 0 && t.outside == 0 && t.gap_min == ALS_SLIP_GAP, what);
+    als_mdl_itr_free(h);
+}
+
+/* loop filter against a separate reading of the rule: errors applied 10 and 16 cycles late by the mode of
+   their own cycle, none in e + 10 to e + 15 after an interval ending at e, the integrator in 2^-32 units,
+   and the fast gear counted from each e */
+static int64_t floor_shift(int64_t x, int n)
+{
+    return x >= 0 ? x / ((int64_t)1 << n) : -((-x + ((int64_t)1 << n) - 1) / ((int64_t)1 << n));
+}
+
+static int64_t clamp64(int64_t x, int64_t limit) { return x > limit ? limit : (x < -limit ? -limit : x); }
+
+static int acquiring(const long *starts, int count, int length, long c)
+{
+    int i;
+
+    for (i = count - 1; i >= 0; i--)
+        if (starts[i] <= c)
+            return c < starts[i] + length;
+    return 0;
+}
+
+static void gear_random_test(void)
+{
+    enum { CYCLES = 6000, STARTS = 24 };
+    static int err_acq[CYCLES];
+    static int err_trk[CYCLES];
+    const int64_t integ_max = ((int64_t)1 << 23) - 256;
+    als_loop_cfg_t cfg;
+    als_loop_t loop;
+    als_loop_slots_t slots;
+    unsigned seed = 4242;
+    long mismatches = 0;
+    long slow = 0;
+    long fast = 0;
+    long clamped = 0;
+    long dropped = 0;
+    int read;
+    char what[256];
+
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.lock_thr = 48;
+    cfg.lock_down = 3;
+    cfg.lock_on = 40;
+    cfg.lock_off = 12;
+    for (read = 0; read < 120; read++) {
+        long starts[STARTS];
+        int nstarts = 1;
+        int64_t integ = 0;
+        int count = 0;
+        long c;
+
+        cfg.acq_kp = (int)(rand24(&seed) % 16u);
+        cfg.acq_ki = (int)(rand24(&seed) % 16u);
+        cfg.trk_kp = (int)(rand24(&seed) % 16u);
+        cfg.trk_ki = (int)(rand24(&seed) % 16u);
+        cfg.trk_ki2 = (int)(rand24(&seed) % 32u);
+        cfg.acq_len = (int)(rand24(&seed) % 4u == 0 ? rand24(&seed) % 20u : rand24(&seed) % 200u);
+        cfg.gear_len = (int)(read % 5 == 0 ? 1023u : (read % 5 == 1 ? 0u : rand24(&seed) % 1024u));
+        als_loop_start(&loop, 0);
+        starts[0] = 0;
+        for (c = 0; c < CYCLES; c++) {
+            int magnitude = read % 3 == 0 ? 1023 : 15;
+            int64_t ea = 0;
+            int64_t et = 0;
+            int acq_applied;
+            int trk_applied;
+            int64_t w;
+            long x;
+            int kt;
+
+            err_acq[c] = (int)(rand24(&seed) % (2u * magnitude + 1)) - magnitude;
+            err_trk[c] = (int)(rand24(&seed) % (2u * magnitude + 1)) - magnitude;
+            if (nstarts < STARTS && rand24(&seed) % 400u == 0) {
+                starts[nstarts++] = c + ALS_LOOP_ACQ_START;
+                als_loop_acq_start(&loop, c + ALS_LOOP_ACQ_START);
+            }
+            als_loop_post(&loop, &cfg, c + ALS_LOOP_DLY_ACQ, err_acq[c], 1);
+            als_loop_post(&loop, &cfg, c + ALS_LOOP_DLY_TRK, err_trk[c], 0);
+            als_loop_cycle(&loop, &cfg, c, &slots);
+
+            acq_applied = c >= ALS_LOOP_DLY_ACQ && acquiring(starts, nstarts, cfg.acq_len, c - ALS_LOOP_DLY_ACQ);
+            trk_applied = c >= ALS_LOOP_DLY_TRK && !acq_applied &&
+                          !acquiring(starts, nstarts, cfg.acq_len, c - ALS_LOOP_DLY_TRK);
+            for (x = c - 15; x <= c - 10; x++)
+                if (x > 0 && trk_applied && !acquiring(starts, nstarts, cfg.acq_len, x) &&
+                    acquiring(starts, nstarts, cfg.acq_len, x - 1)) {
+                    trk_applied = 0;
+                    dropped++;
+                }
+            if (acq_applied)
+                ea = err_acq[c - ALS_LOOP_DLY_ACQ];
+            if (trk_applied)
+                et = err_trk[c - ALS_LOOP_DLY_TRK];
+
+            w = floor_shift(integ, 8) + ea * ((int64_t)1 << cfg.acq_kp) + et * ((int64_t)1 << cfg.trk_kp);
+            w = clamp64(w, (1 << 22) - 1);
+            if (c > 0 && !acquiring(starts, nstarts, cfg.acq_len, c) && acquiring(starts, nstarts, cfg.acq_len, c - 1))
+                count = 0;
+            kt = count < cfg.gear_len ? cfg.trk_ki + 8 : cfg.trk_ki2;
+            if (trk_applied && count < cfg.gear_len)
+                fast++;
+            else if (trk_applied)
+                slow++;
+            integ = clamp64(integ + ea * ((int64_t)1 << (cfg.acq_ki + 8)) + et * ((int64_t)1 << kt), integ_max);
+            if (trk_applied)
+                count++;
+            if (integ == integ_max || integ == -integ_max)
+                clamped++;
+            if (loop.word != w || loop.integ != integ)
+                mismatches++;
+        }
+    }
+    snprintf(what, sizeof(what),
+             "loop filter with gear: %d reads, %ld fast and %ld slow tracking errors, %ld dropped after an interval, "
+             "%ld cycles at the integrator limit, %ld mismatches",
+             read, fast, slow, dropped, clamped, mismatches);
+    printf("%s\n", what);
+    check(mismatches == 0 && fast > 10000 && slow > 10000 && clamped > 0 && dropped > 0, what);
+}
+
+/* a constant tracking error of one: 2^(TRK_KI + 8) for GEAR_LEN errors after each interval, then 2^TRK_KI2 */
+static void gear_directed_test(int gear_len)
+{
+    als_loop_cfg_t cfg;
+    als_loop_t loop;
+    als_loop_slots_t slots;
+    int64_t prev = 0;
+    long c;
+    long bad = 0;
+    long steps[3] = {0, 0, 0};
+    char what[160];
+
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.trk_ki = 2;
+    cfg.trk_ki2 = 3;
+    cfg.gear_len = gear_len;
+    cfg.acq_len = 20;
+    cfg.lock_on = 40;
+    als_loop_start(&loop, 0);
+    als_loop_acq_start(&loop, 2000);
+    for (c = 0; c < 4000; c++) {
+        int64_t want;
+        int64_t step;
+        als_loop_post(&loop, &cfg, c + ALS_LOOP_DLY_ACQ, 0, 1);
+        als_loop_post(&loop, &cfg, c + ALS_LOOP_DLY_TRK, 1, 0);
+        als_loop_cycle(&loop, &cfg, c, &slots);
+        step = loop.integ - prev;
+        prev = loop.integ;
+
+        /* intervals 0..19 and 2000..2019; the tracking errors of 1984..1993 land before the second
+           interval's first acquisition error */
+        if (c < 36 || (c >= 2010 && c < 2036))
+            want = 0;
+        else if ((c < 2000 && c - 36 < gear_len) || (c >= 2036 && c - 2036 < gear_len))
+            want = 1 << 10;
+        else
+            want = 1 << 3;
+        if (step != want)
+            bad++;
+        steps[want == 0 ? 0 : (want == 8 ? 2 : 1)]++;
+        if (loop.word != floor_shift(loop.integ - step, 8) + (c >= 36 && !(c >= 2010 && c < 2036)))
+            bad++;
+    }
+    snprintf(what, sizeof(what), "gear of GEAR_LEN %d: %ld held, %ld fast, %ld slow cycles, %ld wrong", gear_len,
+             steps[0], steps[1], steps[2], bad);
+    printf("%s\n", what);
+    check(bad == 0, what);
 }
 
 /* branch metric against the expected values in double */
@@ -930,6 +1286,10 @@ static void register_test(void)
     als_mdl_apb_write(m, 0x0033, 0x5A);
     idle(m, 1);
     check(als_mdl_apb_read(m, 0x0030, &err) == 0x5Au, "address bits 1:0 ignored on writes");
+    check(als_mdl_apb_read(m, 0x0034, &err) == 0x03FF000Au && err == 0, "GEAR reset value");
+    als_mdl_apb_write(m, 0x0034, 0xFFFFFFFFu);
+    idle(m, 1);
+    check(als_mdl_apb_read(m, 0x0034, &err) == 0x03FF001Fu && err == 0, "GEAR holds TRK_KI2 and GEAR_LEN only");
     als_mdl_apb_write(m, 0x2400 + 4 * 7 + 2, 0x000000F3u);
     idle(m, 1);
     als_mdl_apb_write(m, 0x2A00 + 4 * 33 + 1, 0x12345680u);
@@ -970,7 +1330,7 @@ static void te_test(const bank_t *b, double offset)
     int prev_dec = -1;
     int prev_shape = -(g0 + g1);
     int prev_y = 0;
-    char what[160];
+    char what[256];
 
     als_chan_set(chan, "noiseless", 1);
     als_chan_set(chan, "t2_offset", offset);
@@ -1121,7 +1481,7 @@ static void kd_underrun_test(const bank_t *b, unsigned ctrl)
     int err;
     int t;
     int ok = 1;
-    char what[160];
+    char what[256];
 
     als_chan_set(chan, "noiseless", 1);
     for (t = 1; t <= 2; t++)
@@ -1651,6 +2011,12 @@ int main(int argc, char **argv)
     const char *path = argc > 1 ? argv[1] : "dv/tests/cases/bank_default.txt";
 
     farrow_test();
+    slip_guard_words_test();
+    slip_guard_tone_test();
+    gear_random_test();
+    gear_directed_test(5);
+    gear_directed_test(0);
+    gear_directed_test(1023);
     bm_test();
     random_spread_test();
 
