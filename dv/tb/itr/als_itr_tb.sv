@@ -8,7 +8,7 @@ module als_itr_tb;
   localparam int PRE_LAT = 13;
   localparam int PRE_END_GUARD = 8;
   localparam int unsigned LOCK_RESET = 32'h0C28_0330;
-  localparam int unsigned GEAR_RESET = 32'h03FF_000A;
+  localparam int unsigned GEAR_RESET = 32'h0100_0007;
   localparam int ERROR_PRINT_LIMIT = 30;
   localparam real PI = 3.14159265358979;
   localparam int W_MAX = (1 << 22) - 1;
@@ -289,6 +289,7 @@ module als_itr_tb;
     model = als_mdl_itr_create();
     als_mdl_itr_config(model, tc.acq_kp, tc.acq_ki, tc.trk_kp, tc.trk_ki, tc.acq_len, tc.preeq,
                        tc.lock);
+    als_mdl_itr_gear(model, GEAR_RESET);
     true_phase = 0.5;
     pulse_sign = -1;
     word_clamped = 0;
