@@ -835,8 +835,8 @@ static double lock_phase_of(int seed) {
 
 static int run_loop_freq(int argc, char **argv) {
   int sectors = atoi(argv[1]), a, s, t, result = 0;
-  double worst[2] = {0, 0}, square[2] = {0, 0}, worst_field = 0;
-  long count[2] = {0, 0}, fields = 0;
+  double worst[2] = {0, 0}, square[2] = {0, 0}, worst_field = 0, worst_end = 0, square_end = 0;
+  long count[2] = {0, 0}, fields = 0, count_end = 0;
   if (sectors < 2) return 2;
   for (a = 2; a < argc; a++) {
     int seed = 0, runs_track = -1, read_sectors = sectors;
@@ -885,6 +885,16 @@ static int run_loop_freq(int argc, char **argv) {
       if (fabs(error) > fabs(worst[later])) worst[later] = error;
       square[later] += error * error;
       count[later]++;
+
+      /* and at the last bit of the sector's data field, where the slow gear has run */
+      index = (long)ceil(als_chan_t2_instant(rd.chan, media_sector_start(s + 1) - 1));
+      error = (double)integrator_trace[index / 2] / INTEGRATOR_UNIT - offset;
+      printf("seed %d offset %+.0e phase %.5f sector %d: data field end at bit %ld, integrator error %+.3e bit per bit "
+             "(%+.0f units)\n",
+             seed, offset, phase, s, index, error, error * 16777216.0);
+      if (fabs(error) > fabs(worst_end)) worst_end = error;
+      square_end += error * error;
+      count_end++;
     }
     fflush(stdout);
     free(integrator_trace);
@@ -896,6 +906,9 @@ static int run_loop_freq(int argc, char **argv) {
     if (count[t])
       printf("%s sector preambles: %ld, worst integrator error %+.3e bit per bit, rms %.3e bit per bit\n",
              t ? "later" : "first", count[t], worst[t], sqrt(square[t] / count[t]));
+  if (count_end)
+    printf("data field ends: %ld, worst integrator error %+.3e bit per bit, rms %.3e bit per bit\n", count_end,
+           worst_end, sqrt(square_end / count_end));
   if (fields)
     printf("1010 and long-run data fields: %ld, worst integrator error %+.0f units (limit %d)\n", fields,
            worst_field * 16777216.0, COAST_UNITS);
