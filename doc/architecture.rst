@@ -405,8 +405,26 @@ the gain set of its mode, and the other error of the cycle is discarded:
 .. code-block:: text
 
    P(m)     = ea(m) << ACQ_KP + et(m) << TRK_KP
-   I(m + 1) = clamp(I(m) + ea(m) << ACQ_KI + et(m) << TRK_KI, -I_MAX, I_MAX)    I_MAX = 2^15 - 1 = 32,767
-   w(m)     = clamp(I(m) + P(m), -W_MAX, W_MAX)                                  W_MAX = 2^22 - 1 = 4,194,303
+   I(m + 1) = clamp(I(m) + ea(m) << (ACQ_KI + 8) + et(m) << KT(m), -I_MAX, I_MAX)    I_MAX = 2^23 - 256
+   w(m)     = clamp((I(m) >>> 8) + P(m), -W_MAX, W_MAX)                              W_MAX = 2^22 - 1
+   KT(m)    = TRK_KI + 8   while the gear count is below GEAR_LEN (fast gear)
+              TRK_KI2      otherwise (slow gear)
+
+``P`` and ``w`` are in units of 2^-24 bit per bit, as ``tau`` is. ``I`` carries eight more fraction bits
+(units of 2^-32 bit per bit), so that a tracking gain can move it by less than one unit of ``w`` per unit of
+error, and ``w`` takes ``I >>> 8``, rounded toward minus infinity. Figures of ``I`` in this manual are given
+as ``I / 256``, in units of 2^-24 bit per bit. The fast gear gives the integral gain that TRK_KI gave before
+the fraction bits were added.
+
+The gear count is cleared at the first cycle of a read and in every cycle that applies an acquisition error.
+A tracking error applied while the count is below GEAR_LEN takes the fast gear and adds one to the count,
+and later tracking errors take the slow gear. So the first GEAR_LEN tracking errors after a read start or
+after an acquisition interval pull the loop in, and the data field is tracked with the slower integral gain,
+which averages the noise of the tracking error over more bits. With ACQ_LEN of 10 or more the count restarts
+exactly at the end of every interval, because no tracking error is applied from ``e`` to ``e + 15``. TRK_KI2
+and GEAR_LEN take every value. The integral term reaches 2^41 in magnitude at TRK_KI2 = 31 and is
+saturated to 26 bits before the sum, which does not change the clamped result, because a term of 2^25 or
+more carries ``I`` past the opposite limit from anywhere in its range.
 
 An error is applied only within the read that produced it. ``ea(m)`` and ``et(m)`` are zero in a cycle
 that applies no error of their kind. T2_LOCK follows the lock rule of the interface manual. Its count is
@@ -416,7 +434,8 @@ holds for every error and gain, in acquisition and in tracking. With the clamp `
 -3/8 and below 11/8 after every bit.
 
 ``I`` is held within I_MAX, just below 2^-9 bit per bit, which is about four times the offset range of
-plus or minus 5x10^-4 (8,389 units). It stores its own sum, not the clamped word. The limit keeps the
+plus or minus 5x10^-4 (8,389 units). I_MAX is a multiple of 256, so ``I >>> 8`` stays within plus or minus
+32,767. ``I`` stores its own sum, not the clamped word. The limit keeps the
 integrator within the pull-in range of the error detectors. With hard-clipped reader samples both detectors
 lose most of their slope, and an integrator that could reach 1/32 bit per bit was walked there during
 acquisition and never came back.
@@ -455,12 +474,13 @@ Moves in one intake cycle give one start. The framing goes to idle instead in th
 and at an overrun, so those give no start. An ``ACQ_LEN`` of zero gives no
 interval, and the whole read is tracked.
 
-Where the six cycles before a start ``s`` are tracking cycles, their errors fall due in cycles ``s + 10``
-to ``s + 15``, together with the first six acquisition errors of the interval. In those cycles the
-acquisition error is applied and the tracking error is dropped. At an interval's end the cycles
-``e + 10`` to ``e + 15``, with ``e`` the first tracking cycle, apply no error.
-Tracking errors of acquisition cycles are never applied, so the lock count holds from ``s + 10`` to
-``e + 15``.
+A tracking error is applied only when no acquisition cycle lies between its own cycle and the cycle that
+applies it, and a cycle that applies an acquisition error drops any tracking error due in it. Where the six
+cycles before a start ``s`` are tracking cycles, their errors fall due in cycles ``s + 10`` to ``s + 15``,
+together with the first six acquisition errors of the interval, and are dropped. At an interval's end the
+cycles ``e + 10`` to ``e + 15``, with ``e`` the first tracking cycle, apply no error, also after an interval
+shorter than six cycles. Tracking errors of acquisition cycles are never applied, so the lock count and the
+gear count count only tracking errors applied outside ``s + 10`` to ``e + 15``.
 
 An interval is counted in intake cycles. A slip neither ends nor stretches it, and the acquisition error
 runs on across the slip and across the interval's bounds, because each error source keeps its history over
@@ -496,12 +516,44 @@ in such a run is a fault of the design.
 During such a run ``P`` is zero and ``I`` keeps its value, so the loop coasts at the frequency it had
 when the run began, and slips follow that frequency. The phase error grows by the integrator's frequency
 error every bit. A data field of 36,864 bits of 1010 stays within 1/4 bit of the true phase only when
-``I`` is within 6.8x10^-6 bit per bit (114 units) of the offset as the run begins. Measured at the end of
-every track-2 preamble of three-sector reads on the seeds, offsets and phases of ``make lock``
-(``make loop-freq``), the error is 2.5x10^-4 RMS and 4.3x10^-4 at worst at the first preamble of a read,
-and 2.0x10^-4 RMS and 3.8x10^-4 at worst at the later ones, each taken with an acquisition interval. The
-loop therefore misses that bound by a factor of 30 to 60. The integrator moves by at least one unit per unit
-of tracking error, so no gain setting of the LOOP register meets it, and a finer integrator step is needed.
+``I`` is within 6.8x10^-6 bit per bit (114 units) of the offset as the run begins.
+
+The slow gear brings ``I`` near that bound within a data field of random data, but not by the start of a
+data field. The start comes about 190 tracking errors after the acquisition interval of its preamble, all in
+the fast gear, which has not settled by then. A slow gear that starts earlier holds an unsettled ``I`` and
+makes the preamble-end error larger, and with GEAR_LEN 64 or 128 the first preamble of a read was not locked
+within 400 bits. The bit-exact model with the default LOOP and GEAR registers gives the following integrator
+errors (``make loop-freq``), with the default noise on the three-sector reads of ``make lock`` and at zero
+noise on the reads of ``all_transition``, ``long_runs_t1`` and ``long_runs_t2`` at +2x10^-4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - where
+     - reads
+     - TRK_KI2 10 (one gear)
+     - TRK_KI2 7, GEAR_LEN 256
+   * - first preamble end
+     - default noise, 24 reads
+     - 4,208 RMS, 7,167 worst
+     - 4,208 RMS, 7,167 worst
+   * - later preamble ends
+     - default noise, 48 sectors
+     - 3,371 RMS, 6,419 worst
+     - 3,401 RMS, 6,502 worst
+   * - data field ends
+     - default noise, 72 sectors
+     - 943 RMS, 2,283 worst
+     - 121 RMS, 260 worst
+   * - 1010 data field starts
+     - zero noise, 6 fields
+     - 1,343 to 3,723
+     - 1,343 to 3,692
+
+The loop therefore still misses the bound at the start of a 1010 data field by a factor of 12 to 33. Near
+the end of a data field it is within the bound on about two thirds of the sectors, so a 1010 run that
+begins late in a long data field coasts much farther than before.
+
 A long run lets the phase error of the coasting loop grow past half a bit, after which the decisions follow the shifted copy of the pattern. The
 acquisition interval of the next preamble pulls the loop in again. A run also leaves the lock count
 rising, because its timing errors are zero.

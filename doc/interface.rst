@@ -256,6 +256,12 @@ write one to set.
      - RW
      - 0x0C280330
      - [7:0] LOCK_THR (48), [11:8] LOCK_DOWN (3), [21:16] LOCK_ON (40), [29:24] LOCK_OFF (12)
+   * - 0x0034
+     - GEAR
+     - RW
+     - see fields
+     - [4:0] TRK_KI2, the slow-gear integral shift in units of 2^-32 bit per bit, [25:16] GEAR_LEN, the
+       tracking errors of the fast gear
    * - 0x0040, 0x0044
      - SATCNT1, SATCNT2
      - WC
@@ -302,6 +308,12 @@ LOOP resets to 0x004B294D (ACQ_KP 13, ACQ_KI 4, TRK_KP 9, TRK_KI 2, ACQ_LEN 75) 
 and TRK_KI up to 10. Larger gains are accepted and run, but the slips of track 2 are then no longer
 kept 64 bits apart, and the output is not specified. The configuration registers must not change during a read or while its
 steps drain. Address bits 1:0 are ignored. Perceptron weights and biases read back sign-extended.
+
+GEAR resets to 0x01000007 (TRK_KI2 7, GEAR_LEN 256), because 256 fast-gear errors cover the pull-in from
+the first acquisition interval of a read to its data field, and TRK_KI2 7 cuts the integrator error at the
+end of a data field by a factor of eight (``make loop-freq``) while the steady RMS phase error of
+``make lock`` stays at 0.0301 bit, where TRK_KI2 6 gives 0.0371. TRK_KI2 equal to TRK_KI + 8 gives a single
+gear, and every value of both fields is accepted.
 
 T2_LOCK is the state of a lock detector on the track-2 tracking errors that the loop applies. Its count
 runs from 0 to 63. Each applied tracking error ``e`` with ``|e| <= LOCK_THR`` adds one, up to 63, and each
