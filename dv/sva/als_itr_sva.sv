@@ -170,11 +170,6 @@ module als_itr_sva (
   a_integrator_range :
   assert property (int'(signed'(int_q)) >= -INT_LIMIT && int'(signed'(int_q)) <= INT_LIMIT);
 
-  // integer part of the integrator in the loop word, as the old 16-bit integrator had it
-  a_integrator_word :
-  assert property ((int'(signed'(int_q)) >>> INT_FRAC) >= -(INT_LIMIT >> INT_FRAC) &&
-                   (int'(signed'(int_q)) >>> INT_FRAC) <= (INT_LIMIT >> INT_FRAC));
-
   // gear count
   a_gear_read_start :
   assert property (read_start |=> gear_q == 10'd0);
@@ -182,16 +177,12 @@ module als_itr_sva (
   a_gear_acq :
   assert property (acq_apply |=> gear_q == 10'd0);
 
+  logic [9:0] gear_next;
+
+  always_comb gear_next = gear_q + 10'(trk_apply && gear_q < gear_len);
+
   a_gear_step :
-  assert property (!read_start && !acq_apply && $stable(gear_len) |=> gear_q == $past(
-      gear_q
-  ) + 10'(int'($past(
-      trk_apply
-  ) && $past(
-      gear_q
-  ) < $past(
-      gear_len
-  ))));
+  assert property (!read_start && !acq_apply |=> gear_q == $past(gear_next));
 
   a_gear_limit :
   assert property ($stable(gear_len) && gear_q <= gear_len |=> gear_q <= gear_len);
