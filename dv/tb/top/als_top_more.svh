@@ -11,6 +11,7 @@
   localparam int unsigned CONFIG_LOOP = 32'h0064_384C;
   localparam int unsigned CONFIG_PREEQ = 32'h00FC_40FC;
   localparam int unsigned CONFIG_LMS = 32'h0000_0009;
+  localparam int unsigned CONFIG_GEAR = 32'h012C_0008;
 
   int lms_bank = 1;
   longint pending_swap_writes = 0;
@@ -80,7 +81,7 @@
         latency_set = 1;
         ctrl_mode = CTRL_LMS_EN;
         noisy_channel = 1;
-        note = "LATENCY, DET, LOOP, PREEQ and LMS off their reset values, one read truncated after 6000 data bits";
+        note = "LATENCY, DET, LOOP, PREEQ, LMS and GEAR off their reset values, one read truncated after 6000 data bits";
       end
       default: known = 0;
     endcase
@@ -108,6 +109,7 @@
         apb_post(1, REG_LOOP, CONFIG_LOOP);
         apb_post(1, REG_PREEQ, CONFIG_PREEQ);
         apb_post(1, REG_LMS, CONFIG_LMS);
+        apb_post(1, REG_GEAR, CONFIG_GEAR);
         apb_drain();
         apb_read(REG_LATENCY, value);
         if (longint'(value) != CONFIG_LATENCY) fail($sformatf("LATENCY reads %0d", value));
@@ -119,6 +121,8 @@
         if (value != CONFIG_PREEQ) fail($sformatf("PREEQ reads %08h", value));
         apb_read(REG_LMS, value);
         if (value != CONFIG_LMS) fail($sformatf("LMS reads %08h", value));
+        apb_read(REG_GEAR, value);
+        if (value != CONFIG_GEAR) fail($sformatf("GEAR reads %08h", value));
       end
       default: ;
     endcase
