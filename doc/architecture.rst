@@ -532,7 +532,7 @@ noise on the reads of ``all_transition``, ``long_runs_t1`` and ``long_runs_t2`` 
    * - where
      - reads
      - TRK_KI2 10 (one gear)
-     - TRK_KI2 6, GEAR_LEN 512
+     - TRK_KI2 5, GEAR_LEN 512
    * - first preamble end
      - default noise, 24 reads
      - 4,208 RMS, 7,167 worst
@@ -540,19 +540,19 @@ noise on the reads of ``all_transition``, ``long_runs_t1`` and ``long_runs_t2`` 
    * - later preamble ends
      - default noise, 48 sectors
      - 3,371 RMS, 6,419 worst
-     - 3,395 RMS, 6,520 worst
+     - 3,394 RMS, 6,509 worst
    * - data field ends
      - default noise, 72 sectors
      - 943 RMS, 2,283 worst
-     - 60 RMS, 128 worst
+     - 35 RMS, 85 worst
    * - 1010 data field starts
      - zero noise, 6 fields
      - -1,343 to -3,723
-     - -1,343 to -3,684
+     - -1,343 to -3,722
 
 The loop therefore still misses the bound at the start of a 1010 data field by a factor of 12 to 33. At
-the end of a data field it is within the bound on 69 of the 72 sectors, so a 1010 run that begins late in
-a long data field can coast through 36,864 bits.
+the end of a data field it is within the bound on all 72 sectors, so a 1010 run that begins late in a long
+data field can coast through 36,864 bits.
 
 A long run lets the phase error of the coasting loop grow past half a bit, after which the decisions follow the shifted copy of the pattern. The
 acquisition interval of the next preamble pulls the loop in again. A run also leaves the lock count
