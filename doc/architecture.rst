@@ -522,7 +522,10 @@ The slow gear brings ``I`` near that bound within a data field of random data, b
 data field. The start comes about 190 tracking errors after the acquisition interval of its preamble, all in
 the fast gear, which has not settled by then. A slow gear that starts earlier holds an unsettled ``I`` and
 makes the preamble-end error larger, and with GEAR_LEN 64 or 128 the first preamble of a read was not locked
-within 400 bits. The bit-exact model with the default LOOP and GEAR registers gives the following integrator
+within 400 bits. The fast gear must also outlast the pull-back after a later preamble, whose acquisition
+interval can leave ``I`` some 4,000 units off. With GEAR_LEN 512 and TRK_KI2 5 the data field of
+``long_runs_t2`` that follows such a preamble drifted 1.46 bit, against 0.19 bit with one gear and with
+GEAR_LEN 1023. The bit-exact model with the default LOOP and GEAR registers gives the following integrator
 errors (``make loop-freq``), with the default noise on the three-sector reads of ``make lock`` and at zero
 noise on the reads of ``all_transition``, ``long_runs_t1`` and ``long_runs_t2`` at +2x10^-4.
 
@@ -532,7 +535,7 @@ noise on the reads of ``all_transition``, ``long_runs_t1`` and ``long_runs_t2`` 
    * - where
      - reads
      - TRK_KI2 10 (one gear)
-     - TRK_KI2 5, GEAR_LEN 512
+     - TRK_KI2 5, GEAR_LEN 1023
    * - first preamble end
      - default noise, 24 reads
      - 4,208 RMS, 7,167 worst
@@ -540,15 +543,15 @@ noise on the reads of ``all_transition``, ``long_runs_t1`` and ``long_runs_t2`` 
    * - later preamble ends
      - default noise, 48 sectors
      - 3,371 RMS, 6,419 worst
-     - 3,394 RMS, 6,509 worst
+     - 3,399 RMS, 6,510 worst
    * - data field ends
      - default noise, 72 sectors
      - 943 RMS, 2,283 worst
-     - 35 RMS, 85 worst
+     - 29 RMS, 75 worst
    * - 1010 data field starts
      - zero noise, 6 fields
      - -1,343 to -3,723
-     - -1,343 to -3,722
+     - -1,343 to -3,632
 
 The loop therefore still misses the bound at the start of a 1010 data field by a factor of 12 to 33. At
 the end of a data field it is within the bound on all 72 sectors, so a 1010 run that begins late in a long

@@ -309,11 +309,11 @@ and TRK_KI up to 10. Larger gains are accepted and run, but the slips of track 2
 kept 64 bits apart, and the output is not specified. The configuration registers must not change during a read or while its
 steps drain. Address bits 1:0 are ignored. Perceptron weights and biases read back sign-extended.
 
-GEAR resets to 0x02000005 (TRK_KI2 5, GEAR_LEN 512), because this slow gear cuts the integrator error at
-the end of a data field from 943 to 35 units RMS (``make loop-freq``), and 512 fast-gear errors let the loop
-settle past its preamble first, which keeps the steady RMS phase error of ``make loop-lock`` at 0.0274 bit,
-below the 0.0314 of a single gear. TRK_KI2 equal to TRK_KI + 8 gives a single gear, and every value of
-both fields is accepted.
+GEAR resets to 0x03FF0005 (TRK_KI2 5, GEAR_LEN 1023), because this slow gear cuts the integrator error at
+the end of a data field from 943 to 29 units RMS (``make loop-freq``) and the steady RMS phase error of
+``make loop-lock`` from 0.0314 to 0.0270 bit, while the longest fast gear lets the loop pull back the
+integrator error that the acquisition interval of a later preamble leaves. TRK_KI2 equal to TRK_KI + 8
+gives a single gear, and every value of both fields is accepted.
 
 T2_LOCK is the state of a lock detector on the track-2 tracking errors that the loop applies. Its count
 runs from 0 to 63. Each applied tracking error ``e`` with ``|e| <= LOCK_THR`` adds one, up to 63, and each

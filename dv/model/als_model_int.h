@@ -165,7 +165,7 @@ int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state,
 #define ALS_LOOP_ACQ_START 6
 #define ALS_LOCK_MAX 63
 #define ALS_SLIP_GAP 64
-#define ALS_GEAR_RESET 0x02000005u
+#define ALS_GEAR_RESET 0x03FF0005u
 
 typedef struct {
     int acq_kp;

@@ -103,7 +103,7 @@ module als_csr (
   localparam [31:0] DET_RESET = 32'h0000_0408;
   localparam [31:0] LOOP_RESET = 32'h004B_294D;
   localparam [31:0] LOCK_RESET = 32'h0C28_0330;
-  localparam [31:0] GEAR_RESET = 32'h0200_0005;
+  localparam [31:0] GEAR_RESET = 32'h03FF_0005;
   localparam [31:0] PREEQ_RESET = 32'h0000_4000;
   localparam integer NN_NUM = ALS_NN_W_NUM + ALS_NN_B_NUM;
   localparam integer STICKY_W = 15;

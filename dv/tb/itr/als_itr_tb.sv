@@ -8,7 +8,7 @@ module als_itr_tb;
   localparam int PRE_LAT = 13;
   localparam int PRE_END_GUARD = 8;
   localparam int unsigned LOCK_RESET = 32'h0C28_0330;
-  localparam int unsigned GEAR_RESET = 32'h0200_0005;
+  localparam int unsigned GEAR_RESET = 32'h03FF_0005;
   localparam int ERROR_PRINT_LIMIT = 30;
   localparam real PI = 3.14159265358979;
   localparam int W_MAX = (1 << 22) - 1;
