@@ -521,7 +521,7 @@ error every bit. A data field of 36,864 bits of 1010 stays within 1/4 bit of the
 The slow gear brings ``I`` near that bound within a data field of random data, but not by the start of a
 data field. The start comes about 190 tracking errors after the acquisition interval of its preamble, all in
 the fast gear, which has not settled by then. A slow gear that starts earlier holds an unsettled ``I`` and
-makes the preamble-end error larger, and with GEAR_LEN 64 or 128 and TRK_KI2 up to 8 the first preamble of
+makes the preamble-end error larger, and with GEAR_LEN 64 or 128 and TRK_KI2 6 the first preamble of
 a read was not locked within 400 bits (``make loop-lock`` with LOOP_GEAR). The fast gear must also outlast
 the pull-back after a later preamble, whose acquisition interval can leave ``I`` some 4,000 units off. With
 GEAR_LEN 512 and TRK_KI2 5 the runs track of ``long_runs_t2`` drifted by more than a bit in its second data
