@@ -1286,7 +1286,7 @@ static void register_test(void)
     als_mdl_apb_write(m, 0x0033, 0x5A);
     idle(m, 1);
     check(als_mdl_apb_read(m, 0x0030, &err) == 0x5Au, "address bits 1:0 ignored on writes");
-    check(als_mdl_apb_read(m, 0x0034, &err) == 0x03FF000Au && err == 0, "GEAR reset value");
+    check(als_mdl_apb_read(m, 0x0034, &err) == 0x03FF0005u && err == 0, "GEAR reset value");
     als_mdl_apb_write(m, 0x0034, 0xFFFFFFFFu);
     idle(m, 1);
     check(als_mdl_apb_read(m, 0x0034, &err) == 0x03FF001Fu && err == 0, "GEAR holds TRK_KI2 and GEAR_LEN only");
