@@ -257,6 +257,12 @@ write one to set.
      - RW
      - 0x0C280330
      - [7:0] LOCK_THR (48), [11:8] LOCK_DOWN (3), [21:16] LOCK_ON (40), [29:24] LOCK_OFF (12)
+   * - 0x0034
+     - GEAR
+     - RW
+     - see fields
+     - [4:0] TRK_KI2, the slow-gear integral shift in units of 2^-32 bit per bit, [25:16] GEAR_LEN, the
+       tracking errors of the fast gear
    * - 0x0040, 0x0044
      - SATCNT1, SATCNT2
      - WC
@@ -303,6 +309,12 @@ LOOP resets to 0x004B294D (ACQ_KP 13, ACQ_KI 4, TRK_KP 9, TRK_KI 2, ACQ_LEN 75) 
 and TRK_KI up to 10. Larger gains are accepted and run, and the slips keep their spacing of 64
 track-1 bits with every gain, but lock time, phase error and BER are specified only for the usable gains. The configuration registers must not change during a read or while its
 steps drain. Address bits 1:0 are ignored. Perceptron weights and biases read back sign-extended.
+
+GEAR resets to 0x03FF0005 (TRK_KI2 5, GEAR_LEN 1023), because this slow gear cuts the integrator error at
+the end of a data field from 943 to 29 units RMS (``make loop-freq``) and the steady RMS phase error of
+``make loop-lock`` from 0.0314 to 0.0270 bit, while the longest fast gear lets the loop pull back the
+integrator error that the acquisition interval of a later preamble leaves. TRK_KI2 equal to TRK_KI + 8
+gives a single gear, and every value of both fields is accepted.
 
 T2_LOCK is the state of a lock detector on the track-2 tracking errors that the loop applies. Its count
 runs from 0 to 63. Each applied tracking error ``e`` with ``|e| <= LOCK_THR`` adds one, up to 63, and each
