@@ -10,8 +10,9 @@ gap and the overrun point were reviewed in the same way, which gave C1 to C10, a
 found F1. A later code review gave C11, and later changes to the architecture were reviewed in the same
 way, which gave the D rows: D1 and D2 for the known-data count, D3 and D4 for the due rule of the
 output, D5 to D7 for reacquisition and the lock count (K1, K2), and D8 to D10 for the cross-track
-part of the track-2 early decisions (X1), whose lock runs gave X2 and X3, and W1 and W2 for the
-warm-ups that start from the early decisions. Each row gives the failing case, its
+part of the track-2 early decisions (X1), whose lock runs gave X2 and X3, W1 and W2 for the
+warm-ups that start from the early decisions, G1 for the slip guard of the timing loop, and I1 to I3
+for the integrator with fraction bits and two tracking gears. Each row gives the failing case, its
 severity, the fix now in the architecture manual, and the test or run that covers it. A test named here as
 planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
@@ -528,3 +529,36 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - The twin charges ``WARM_PEN * 2^BM_SHIFT`` per differing state bit, in squared samples at the
        fixed-point sample scale.
      - ``make ber`` twin comparison at two BM_SHIFT values with a nonzero WARM_PEN (planned)
+   * - G1
+     - The first text of the slip guard wrote the track-2 slip as a branch of its own, so a slip bit
+       emitted only the slip sample. With tau just above 9/8 and the loop word at +8,389, the partner of
+       the slip bit was never emitted, the two samples came ``2 - w`` apart, and every later step would
+       have taken the wrong track-2 sample.
+     - serious
+     - A slip bit emits the slip sample and then its partner, as before the guard, and only then sets
+       the guard count to 63.
+     - ``als_itr_nco`` proof of ``make formal`` (samples 1 to ``1 - w`` apart, the sample count matching
+       the kinds), ``make test-itr``, ``slip_pairing_pos`` and ``slip_pairing_neg``
+   * - I1
+     - With TRK_KI2 of four bits the slow gear could not equal the fast gear for TRK_KI above 7, so the
+       stated setting that keeps the earlier loop did not exist for the usable TRK_KI up to 10.
+     - minor
+     - TRK_KI2 is five bits (0 to 31), and every value is accepted with sums wide enough for the clamp.
+       Only TRK_KI2 equal to TRK_KI + 8 gives the earlier loop exactly.
+     - ``make test-model`` (gear rule against a separate implementation on random GEAR values),
+       ``make test-itr``
+   * - I2
+     - An integrator held within 2^23 - 1 gives ``I >>> 8`` of -32,768 at the negative limit, one below
+       the earlier limit of -32,767, so a clipped read left the loop word one unit low.
+     - minor
+     - ``I`` is held within 2^23 - 256.
+     - ``a_integrator_range`` in the timing-loop checker, ``make test-itr``
+   * - I3
+     - An interval that starts less than six cycles after the previous one ends had two readings, because
+       acquisition errors and tracking errors of cycles before it fell due in the same cycles.
+     - minor
+     - A cycle that applies an acquisition error drops any tracking error due in it, and only applied
+       tracking errors count toward GEAR_LEN and the lock count. The gear count clears with every
+       applied acquisition error. The model restarts it at the first tracking cycle instead, which
+       differs for ACQ_LEN below 10 (listed in the README).
+     - ``make test-itr`` (ACQ_LEN 10 and above only)
