@@ -23,6 +23,7 @@ module als_out_sva (
     input logic        wr_en,
     input logic [13:0] wr_beat,
     input logic [11:0] wr_due,
+    input logic        late,
     input logic        tvalid,
     input logic        tready,
     input logic [15:0] tdata,
@@ -32,6 +33,7 @@ module als_out_sva (
 
   localparam logic [5:0] LLR_NONE = 6'h00;
   localparam logic [5:0] LLR_FLOOR = 6'h20;
+  localparam longint OUT_PATH = 7;
 
   typedef struct {
     logic [13:0] beat;
@@ -49,7 +51,11 @@ module als_out_sva (
   longint held_due;
   logic resync;
   logic [11:0] bit_dues[$];
+  longint bit_exits[$];
   int beat_bits;
+  longint beat_exit;
+  logic beat_late;
+  logic held_late;
 
   logic present;
   logic [18:0] port_word;
@@ -58,8 +64,9 @@ module als_out_sva (
   longint head_expect;
 
   // port reference
-  // A beat is expected on the port at the latest of its due time, five
-  // cycles after it was written and one cycle after the previous beat left.
+  // A beat is expected on the port at the latest of its due time, OUT_PATH
+  // cycles after its later bit left pass 2 (five cycles after the write of a
+  // held beat) and one cycle after the previous beat left.
   always_comb begin
     port_word = {tdata, tkeep, tlast};
     present = tvalid && !shown_q;
@@ -73,9 +80,17 @@ module als_out_sva (
   // every beat is due with its earlier bit, one or two bits of the packer input per beat in order
   assign beat_bits = beat_vld && beat_keep ? 2 : 1;
 
+  // A beat is late exactly when its later bit left pass 2 fewer than OUT_PATH cycles before its due
+  // time, whatever cycle the packer hands it on in.
+  always_comb begin
+    beat_exit = bit_exits.size() >= beat_bits ? bit_exits[beat_bits-1] : cycle;
+    beat_late = beat_exit + OUT_PATH > cycle + longint'($signed(beat_due - now));
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bit_dues.delete();
+      bit_exits.delete();
     end else begin
       if (beat_vld) begin
         a_due_earlier_bit :
@@ -87,9 +102,14 @@ module als_out_sva (
               bit_dues.size() != 0 ? bit_dues[0] : 12'd0
           );
         for (int n = 0; n < beat_bits && bit_dues.size() != 0; n++) void'(bit_dues.pop_front());
+        for (int n = 0; n < beat_bits && bit_exits.size() != 0; n++) void'(bit_exits.pop_front());
       end
-      for (int lane = 0; lane < 2; lane++)
-      if (bit_vld[lane]) bit_dues.push_back(bit_due[12*lane+:12]);
+      for (int lane = 0; lane < 2; lane++) begin
+        if (bit_vld[lane]) begin
+          bit_dues.push_back(bit_due[12*lane+:12]);
+          bit_exits.push_back(cycle - 1);
+        end
+      end
     end
   end
 
@@ -102,6 +122,7 @@ module als_out_sva (
       last_was_tlast <= 1'b1;
       held_first <= 1'b0;
       held_due <= 0;
+      held_late <= 1'b0;
       resync <= 1'b0;
     end else begin
       cycle   <= cycle + 1;
@@ -112,7 +133,12 @@ module als_out_sva (
       if (to_hold) begin
         held_first <= beat_first;
         held_due   <= cycle + longint'($signed(beat_due - now));
+        held_late  <= beat_late;
       end
+
+      a_late_from_exit :
+      assert (late == (wr_en && (hold_vld ? held_late : beat_late)))
+      else $error("late event %0b, the beat's later bit left pass 2 in %0d", late, beat_exit);
 
       if (present) begin
         a_beat_expected :
@@ -138,7 +164,7 @@ module als_out_sva (
       if (wr_en) begin
         queue.push_back('{beat: wr_beat, first: hold_vld ? held_first : beat_first,
                         due: hold_vld ? held_due : cycle + longint'($signed(wr_due - now)),
-                        earliest: cycle + 5});
+                        earliest: hold_vld ? cycle + 5 : beat_exit + OUT_PATH});
       end
     end
   end
@@ -226,6 +252,7 @@ bind als_out als_out_sva u_als_out_sva1 (
     .wr_en     (u_stream1.wr_en),
     .wr_beat   (u_stream1.wr_beat),
     .wr_due    (u_stream1.wr_due),
+    .late      (u_stream1.late),
     .tvalid    (t1_tvalid_o),
     .tready    (t1_tready_i),
     .tdata     (t1_tdata_o),
@@ -258,6 +285,7 @@ bind als_out als_out_sva u_als_out_sva2 (
     .wr_en     (u_stream2.wr_en),
     .wr_beat   (u_stream2.wr_beat),
     .wr_due    (u_stream2.wr_due),
+    .late      (u_stream2.late),
     .tvalid    (t2_tvalid_o),
     .tready    (t2_tready_i),
     .tdata     (t2_tdata_o),

@@ -120,6 +120,7 @@ module als_out (
   wire [2*LW+1:0] beat1;
   wire beat1_first;
   wire [DW-1:0] beat1_due;
+  wire beat1_spill;
   wire pack1_busy;
   wire stream1_busy;
 
@@ -135,6 +136,7 @@ module als_out (
       .beat_o      (beat1),
       .beat_first_o(beat1_first),
       .beat_due_o  (beat1_due),
+      .beat_spill_o(beat1_spill),
       .busy_o      (pack1_busy)
   );
 
@@ -146,6 +148,7 @@ module als_out (
       .beat_i      (beat1),
       .beat_first_i(beat1_first),
       .beat_due_i  (beat1_due),
+      .beat_spill_i(beat1_spill),
       .tvalid_o    (t1_tvalid_o),
       .tdata_o     (t1_tdata_o),
       .tkeep_o     (t1_tkeep_o),
@@ -162,6 +165,7 @@ module als_out (
   wire [2*LW+1:0] beat2;
   wire beat2_first;
   wire [DW-1:0] beat2_due;
+  wire beat2_spill;
   wire pack2_busy;
   wire stream2_busy;
 
@@ -177,6 +181,7 @@ module als_out (
       .beat_o      (beat2),
       .beat_first_o(beat2_first),
       .beat_due_o  (beat2_due),
+      .beat_spill_o(beat2_spill),
       .busy_o      (pack2_busy)
   );
 
@@ -188,6 +193,7 @@ module als_out (
       .beat_i      (beat2),
       .beat_first_i(beat2_first),
       .beat_due_i  (beat2_due),
+      .beat_spill_i(beat2_spill),
       .tvalid_o    (t2_tvalid_o),
       .tdata_o     (t2_tdata_o),
       .tkeep_o     (t2_tkeep_o),

@@ -10,6 +10,7 @@ module als_out_pack (
     output wire [13:0] beat_o,
     output wire        beat_first_o,
     output wire [11:0] beat_due_o,
+    output wire        beat_spill_o,
     output wire        busy_o
 );
 
@@ -33,6 +34,7 @@ module als_out_pack (
   reg [BEAT_W-1:0] beat_q;
   reg beat_first_q;
   reg [DW-1:0] beat_due_q;
+  reg beat_spill_q;
 
   wire [LW-1:0] llr0 = llr_i[0+:LW];
   wire [LW-1:0] llr1 = llr_i[LW+:LW];
@@ -89,8 +91,10 @@ module als_out_pack (
       beat_q <= {BEAT_W{1'b0}};
       beat_first_q <= 1'b0;
       beat_due_q <= {DW{1'b0}};
+      beat_spill_q <= 1'b0;
     end else begin
-      beat_vld_q <= spill_vld_q || beat0_vld || beat1_vld;
+      beat_vld_q   <= spill_vld_q || beat0_vld || beat1_vld;
+      beat_spill_q <= spill_vld_q;
       if (spill_vld_q) begin
         beat_q <= spill_q;
         beat_first_q <= spill_first_q;
@@ -131,6 +135,7 @@ module als_out_pack (
   assign beat_o = beat_q;
   assign beat_first_o = beat_first_q;
   assign beat_due_o = beat_due_q;
+  assign beat_spill_o = beat_spill_q;
   assign busy_o = half_vld_q || spill_vld_q || beat_vld_q;
 
 endmodule

@@ -6,6 +6,7 @@ module als_out_stream (
     input  wire [13:0] beat_i,
     input  wire        beat_first_i,
     input  wire [11:0] beat_due_i,
+    input  wire        beat_spill_i,
     output wire        tvalid_o,
     output wire [15:0] tdata_o,
     output wire [ 1:0] tkeep_o,
@@ -69,12 +70,17 @@ module als_out_stream (
   wire hold_passed = hold_passed_q || hold_slack[DW-1];
   wire [DW-1:0] beat_slack = beat_due_i - (now_i + WRITE_LEAD);
 
+  // A beat from the spill register is written a cycle after its later bit left
+  // pass 2, so the late test gives that cycle back. Its departure needs no such
+  // care, because the later bit of the beat before it left in the same cycle.
+  wire [DW-1:0] beat_margin = beat_slack + {{(DW - 1) {1'b0}}, beat_spill_i};
+
   wire wr_en = hold_wr || accept;
   wire [BEAT_W-1:0] wr_beat = hold_vld_q ? hold_beat_q : beat_i;
   wire [DW-1:0] wr_due = hold_vld_q ? hold_due_q : beat_due_i;
   wire wr_passed = hold_vld_q ? hold_passed : beat_slack[DW-1];
   wire [DW-1:0] wr_due_stored = wr_passed ? now_i : wr_due;
-  wire late = wr_en && (hold_vld_q ? hold_late_q : beat_slack[DW-1]);
+  wire late = wr_en && (hold_vld_q ? hold_late_q : beat_margin[DW-1]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,7 +92,7 @@ module als_out_stream (
       skip_q <= 1'b0;
     end else begin
       hold_vld_q  <= to_hold || (hold_vld_q && full);
-      hold_late_q <= to_hold ? beat_slack[DW-1] : hold_late_q;
+      hold_late_q <= to_hold ? beat_margin[DW-1] : hold_late_q;
       if (to_hold) begin
         hold_beat_q <= beat_i;
         hold_due_q  <= beat_due_i;

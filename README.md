@@ -113,7 +113,7 @@ bits with the written ones.
 | mutants, deliberate test bugs applied to copies | 32 rows: 23 killed, 7 proved equivalent (M18, M21, M22, M23, M30, M33, M35), 2 waived with reasons (M4, M27); M16 and M17 left the table with their lines | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of units alone (ports of a unit top at 200 ps), slow corner before placement, on the RTL before the loop, cross-track, due-rule, capture and known-data changes listed above, except where said | als_out 76,894 cells +510.3 ps, als_out_stream 39,736 +697.7 ps, als_itr 32,819 +209.0 ps, als_frm 66,473 +477.5 ps, als_csr 43,881 +796.6 ps, als_eq 112,338 +267.5 ps, als_eq_fir at 8 bits 15,616 +546.0 ps, als_det_unit 97,602 +334.8 ps, als_det_llr 20,114 +575.6 ps, als_nnp 451,227 +530.8 ps; als_frm with the cross-track term 82,335 cells +58.6 ps | `make synth SYNTH_TOP=<unit>` |
 | synthesis of the full block with both passes and the noise predictor, before the capture SRAM and the split of the predictor's adder trees | 1,918,299 cells, 254,341 um2, worst setup slack +73.7 ps at the slow corner before placement, no negative slack; worst per unit: u_nnp +73.7 ps (product to adder-tree register), u_det2 +82.2 ps and u_det1 +87.2 ps (branch metric to ACS), u_eq +90.9 ps (LMS update), u_itr +109.8 ps (phase register), u_out +115.8 ps, u_frm +270.4 ps; 3 h 41 min on one core, 13.2 GB peak memory | `make synth` |
-| layout of als_out sub-units, WC and BC with reset timing, before the due-rule change of als_out_pack | als_out_scale (one of four, 800 cells): setup +576.0 / +1,106.8 ps, hold +32.8 / +39.7 ps; als_out_pack (one of two, 522 cells): setup +1,112.3 / +1,346.0 ps, hold +6.2 / +25.7 ps, recovery +1,440.4 / +1,498.7 ps, removal +21.8 / +33.3 ps; every net routed, 0 router DRC violations | `make pnr PNR_TOP=als_out_scale`, `make pnr PNR_TOP=als_out_pack` |
+| layout of als_out sub-units, WC and BC with reset timing, before the due-rule change and the spill flag of als_out_pack | als_out_scale (one of four, 800 cells): setup +576.0 / +1,106.8 ps, hold +32.8 / +39.7 ps; als_out_pack (one of two, 522 cells): setup +1,112.3 / +1,346.0 ps, hold +6.2 / +25.7 ps, recovery +1,440.4 / +1,498.7 ps, removal +21.8 / +33.3 ps; every net routed, 0 router DRC violations | `make pnr PNR_TOP=als_out_scale`, `make pnr PNR_TOP=als_out_pack` |
 | unit netlists in the top level, on the RTL before the changes listed above | the synthesized netlist of als_out (`zero_noise`), als_itr (`reads`), als_frm (`reads`) and als_csr (`regs`), each in place of its RTL, pass | `make netlist-test` |
 | unit netlists from X, on the same RTL | als_out, als_itr, als_frm, als_csr and als_eq netlists in Icarus with the RTL of the other units, every register from X: the nine control outputs known from the second reset cycle to 400 cycles after the release | `make netlist-reset` |
 | full `.ci/run` on a clean clone with an empty HOME | on the final design but for the mutant tables: lint, test (53 top-level tests, 49 pass, 4 known failures), elab, formal (7 of 7 proved) and coverage passed, and mutants-ci failed on two rows whose lines had gone or moved (M16, M32). After the table fix, `make mutants-ci` alone on a clean clone passed (32 rows, 23 killed). The run took 38 min 48 s on 8 cores shared with a synthesis, a layout and the long tests, so it says nothing of the 30-minute aim | `.ci/run` |
