@@ -826,8 +826,8 @@ bit of its advancing track, and padding none. Only data bits are kept. Bits are 
 data bit 0 of each sector, and a sector's last bit (or its last received bit) ends its beat with tlast.
 Each beat is due at the stamp of its earlier bit plus ``LATENCY``. A beat leaves at the later of its due
 time and one cycle after the previous beat of its track, while the sink is ready. For track 1 this is its
-due time, because the earlier bits of two beats in a row of a sector are two track-1 bits apart and so
-fall due one cycle apart. The output path takes 7 cycles from pass 2 to the port. A beat whose later bit
+due time unless the beat before it left late, because the earlier bits of two beats in a row of a sector
+are two track-1 bits apart and so fall due one cycle apart. The output path takes 7 cycles from pass 2 to the port. A beat whose later bit
 leaves pass 2 fewer than 7 cycles before its due time is late: it leaves 7 cycles after that bit, or one cycle after the previous beat if
 that is later, and sets the sticky late bit. A beat that has fallen due stays due however long the sink
 stalls.

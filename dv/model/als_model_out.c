@@ -53,7 +53,7 @@ static void emit(als_model_t *m, int t, int first_llr, int second_llr, int keep,
         if (b.depart <= pk->last_depart)
             b.depart = pk->last_depart + 1;
         als_csr_event(&m->csr, STK_LATE1 + t, b.depart);
-    } else if (t == 1 && b.depart <= pk->last_depart) {
+    } else if (b.depart <= pk->last_depart) {
         b.depart = pk->last_depart + 1;
     }
     pk->last_depart = b.depart;
