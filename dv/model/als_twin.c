@@ -9,7 +9,11 @@
 #include <string.h>
 
 #define TAU_UNIT (1.0 / 16777216.0)
-#define INTEGRATOR_LIMIT (32767.0 * TAU_UNIT)
+#define INTEGRATOR_UNIT (1.0 / 4294967296.0)
+#define INTEGRATOR_LIMIT (8388352.0 * INTEGRATOR_UNIT)
+#define SLIP_GAP 64
+#define TAU_LO (-3.0 / 8.0)
+#define TAU_HI (11.0 / 8.0 - TAU_UNIT)
 #define ACQ_DELAY 10
 #define TRK_DELAY 16
 #define STATES 16
@@ -20,6 +24,8 @@ void als_twin_default(struct als_twin_config *cfg) {
   cfg->acq_ki = 4;
   cfg->trk_kp = 9;
   cfg->trk_ki = 2;
+  cfg->trk_ki2 = 10;
+  cfg->gear_len = 1023;
   cfg->acq_len = 75;
   cfg->ted_target = 1;
   cfg->preeq[1] = 64;
@@ -246,6 +252,7 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
   double *error = calloc((size_t)cycles + 1, sizeof(double));
   double tau = cfg->true_phase ? cfg->tau0 : 0.5, integrator = 0.0;
   double slip2_at = cfg->true_phase ? 1.0 : 9.0 / 8.0, slip1_at = cfg->true_phase ? 0.0 : -1.0 / 8.0;
+  int guard = 0, guard_len = cfg->true_phase ? 0 : SLIP_GAP - 1;
   long c, k, i;
 
   memset(fe, 0, sizeof(*fe));
@@ -274,13 +281,16 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
 
   for (c = 0; c < cycles; c++) {
     double ea = 0.0, et = 0.0, word;
-    int lane;
+    int lane, kt = cfg->trk_ki + 8;
 
-    /* loop filter */
+    /* loop filter, the fast gear for the first gear_len tracking errors */
     if (c >= ACQ_DELAY && c - ACQ_DELAY < cfg->acq_len) ea = error[c - ACQ_DELAY];
-    if (c >= TRK_DELAY && c - TRK_DELAY >= cfg->acq_len) et = error[c - TRK_DELAY];
+    if (c >= TRK_DELAY && c - TRK_DELAY >= cfg->acq_len) {
+      et = error[c - TRK_DELAY];
+      if (c - TRK_DELAY - cfg->acq_len >= cfg->gear_len) kt = cfg->trk_ki2;
+    }
     word = integrator + (ldexp(ea, cfg->acq_kp) + ldexp(et, cfg->trk_kp)) * TAU_UNIT;
-    integrator += (ldexp(ea, cfg->acq_ki) + ldexp(et, cfg->trk_ki)) * TAU_UNIT;
+    integrator += ldexp(ea, cfg->acq_ki) * TAU_UNIT + ldexp(et, kt) * INTEGRATOR_UNIT;
     if (integrator > INTEGRATOR_LIMIT) integrator = INTEGRATOR_LIMIT;
     if (integrator < -INTEGRATOR_LIMIT) integrator = -INTEGRATOR_LIMIT;
     if (cfg->true_phase) word = cfg->word;
@@ -291,11 +301,22 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
       k = 2 * c + lane;
       if (k >= n) break;
       rd->tau[k] = tau;
+
+      /* slip guard, tau clamped instead of wrapping */
+      if (guard > 0) {
+        place_add(fe, k, fmin(fmax(tau, 0.0), 1.0));
+        emit(fe, ALS_TWIN_NORMAL, k, tau);
+        tau = fmin(fmax(tau + word, TAU_LO), TAU_HI);
+        guard--;
+        continue;
+      }
+
       if (tau >= slip2_at) {
         place_add(fe, k, 1.0);
         place_add(fe, k, fmin(fmax(tau - 1.0 + word, 0.0), 1.0));
         emit(fe, ALS_TWIN_SLIP2, k, tau);
         tau = tau - 1.0 + word;
+        guard = guard_len;
       } else if (tau >= slip1_at) {
         place_add(fe, k, fmin(fmax(tau, 0.0), 1.0));
       }
@@ -306,6 +327,7 @@ static void front_end(const struct als_twin_config *cfg, const double *x1, const
         fe->list[fe->count].tau = tau;
         fe->count++;
         tau += 1.0;
+        guard = guard_len;
       } else {
         emit(fe, ALS_TWIN_NORMAL, k, tau);
         tau += word;
