@@ -45,6 +45,7 @@ void als_csr_reset(als_csr_t *r)
     r->lms = 10;
     r->lock = 0x0C280330u;
     r->gear = ALS_GEAR_RESET;
+    r->tone = ALS_TONE_RESET;
     r->active = 0;
     r->bank_state[0] = ALS_BK_ACTIVE;
     r->bank_state[1] = ALS_BK_FREE;
@@ -82,6 +83,11 @@ void als_csr_loop_cfg(const als_csr_t *r, als_loop_cfg_t *cfg)
     cfg->acq_len = (r->loop >> 16) & 1023;
     cfg->trk_ki2 = r->gear & 31;
     cfg->gear_len = (r->gear >> 16) & 1023;
+    cfg->tone_mode = r->tone & 3;
+    cfg->tone_thr = (r->tone >> 8) & 63;
+    cfg->tone_len = (r->tone >> 16) & 31;
+    cfg->tone_cross = (r->tone >> 24) & 15;
+    cfg->acq_cancel = (r->tone >> 2) & 1;
     cfg->preeq[0] = als_sext(r->preeq, 8);
     cfg->preeq[1] = als_sext(r->preeq >> 8, 8);
     cfg->preeq[2] = als_sext(r->preeq >> 16, 8);
@@ -507,6 +513,11 @@ void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t
         if (write)
             r->gear = data & 0x03FF001Fu;
         *value = r->gear;
+        break;
+    case 0x38:
+        if (write)
+            r->tone = data & 0x0F1F3F07u;
+        *value = r->tone;
         break;
     case 0x40:
     case 0x44:

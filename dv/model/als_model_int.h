@@ -166,6 +166,9 @@ int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state,
 #define ALS_LOCK_MAX 63
 #define ALS_SLIP_GAP 64
 #define ALS_GEAR_RESET 0x03FF000Au
+#define ALS_TONE_RESET 0x04100800u
+#define ALS_TONE_DLY 13
+#define ALS_KICK_CYCLES 2
 
 typedef struct {
     int acq_kp;
@@ -180,6 +183,11 @@ typedef struct {
     int lock_down;
     int lock_on;
     int lock_off;
+    int tone_mode;
+    int tone_thr;
+    int tone_len;
+    int tone_cross;
+    int acq_cancel;
 } als_loop_cfg_t;
 
 typedef struct {
@@ -206,11 +214,16 @@ typedef struct {
     int err_acq_vld[32];
     int err_trk[32];
     int err_trk_vld[32];
+    int64_t kick;
+    int64_t kick_at;
 } als_loop_t;
 
 void als_loop_start(als_loop_t *l, int64_t c);
 void als_loop_acq_start(als_loop_t *l, int64_t c);
 void als_loop_post(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c_apply, int err, int acq);
+void als_loop_kick(als_loop_t *l, int64_t c_kick, int64_t amount);
+int als_tone_used(const als_loop_cfg_t *cfg);
+int als_tone_angle(int in_phase, int quadrature, int *level);
 void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loop_slots_t *slots);
 int als_farrow(int xm1, int x0, int xp1, int xp2, int mu);
 
@@ -239,9 +252,14 @@ typedef struct {
     als_loop_slots_t slots[64];
     int slot_read[64];
     int64_t slot_c0[64];
+    int64_t slot_j[64];
     int r[2][ALS_RHIST];
     int z_acq[ALS_RHIST];
     int d_acq[ALS_RHIST];
+    int64_t tone_start;
+    int tone_estimate;
+    int tone_level;
+    int64_t tone_at;
 } als_itr_t;
 
 void als_itr_reset(als_itr_t *it);
@@ -281,6 +299,7 @@ typedef struct {
     uint32_t det;
     uint32_t loop;
     uint32_t gear;
+    uint32_t tone;
     uint32_t preeq;
     uint32_t lms;
     uint32_t lock;

@@ -25,12 +25,50 @@ int als_farrow(int xm1, int x0, int xp1, int xp2, int mu)
     return (int)als_sat(2 * x0 + als_asr(171 * h1 + 256, 9), 8);
 }
 
+/* Phase of the preamble tone in 2^-6 bit, from its quadrature sums. The sums are turned by 45 degrees and folded
+   into the quarter turn around zero, which is one bit of timing, and four vectoring steps give the angle. */
+static const int tone_step_angle[4] = {19, 10, 5, 3};
+
+int als_tone_angle(int in_phase, int quadrature, int *level)
+{
+    int64_t u = (int64_t)in_phase + quadrature;
+    int64_t v = (int64_t)quadrature - in_phase;
+    int64_t x;
+    int64_t y;
+    int angle = 0;
+    int i;
+
+    if ((u < 0 ? -u : u) >= (v < 0 ? -v : v)) {
+        x = u < 0 ? -u : u;
+        y = u < 0 ? -v : v;
+    } else {
+        x = v < 0 ? -v : v;
+        y = v < 0 ? u : -u;
+    }
+    *level = (int)x;
+    for (i = 0; i < 4; i++) {
+        int64_t xs = als_asr(x, i + 1);
+        int64_t ys = als_asr(y, i + 1);
+        if (y >= 0) {
+            x += ys;
+            y -= xs;
+            angle += tone_step_angle[i];
+        } else {
+            x -= ys;
+            y += xs;
+            angle -= tone_step_angle[i];
+        }
+    }
+    return angle;
+}
+
 int als_mdl_farrow(int xm1, int x0, int xp1, int xp2, int mu) { return als_farrow(xm1, x0, xp1, xp2, mu & 63); }
 
 /* loop */
 void als_loop_start(als_loop_t *l, int64_t c)
 {
     memset(l, 0, sizeof(*l));
+    l->kick_at = INT64_MIN / 2;
     l->tau = TAU_ONE >> 1;
     l->c0 = c;
     l->in_read = 1;
@@ -57,10 +95,45 @@ static int loop_acq_cycle(const als_loop_t *l, const als_loop_cfg_t *cfg, int64_
     return 0;
 }
 
+/* start of the interval that holds cycle c */
+static int64_t loop_acq_latest(const als_loop_t *l, int64_t c)
+{
+    int i;
+
+    for (i = l->acq_starts - 1; i >= 0 && i >= l->acq_starts - ALS_ACQ_STARTS; i--)
+        if (l->acq_start[i % ALS_ACQ_STARTS] <= c)
+            return l->acq_start[i % ALS_ACQ_STARTS];
+    return INT64_MIN / 2;
+}
+
 /* first tracking cycle after an interval */
 static int loop_acq_end(const als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c)
 {
     return !loop_acq_cycle(l, cfg, c) && loop_acq_cycle(l, cfg, c - 1);
+}
+
+/* phase kick from the preamble tone, spread evenly over its cycles from cycle c_kick */
+void als_loop_kick(als_loop_t *l, int64_t c_kick, int64_t amount)
+{
+    l->kick = amount;
+    l->kick_at = c_kick;
+}
+
+/* An interval with a tone estimate holds the loop from its start to the last kick cycle. The acquisition errors
+   of those intake cycles are applied as zero, so the integrator keeps its value and tracking errors are still
+   dropped as without the hold. */
+static int loop_tone_hold(const als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c)
+{
+    int64_t start = loop_acq_latest(l, c);
+
+    if (!cfg->tone_mode || !als_tone_used(cfg) || !loop_acq_cycle(l, cfg, c))
+        return 0;
+    return c < start + cfg->tone_len + ALS_TONE_DLY + ALS_KICK_CYCLES - 1;
+}
+
+int als_tone_used(const als_loop_cfg_t *cfg)
+{
+    return cfg->tone_len > 0 && cfg->tone_len + ALS_TONE_DLY + ALS_KICK_CYCLES - 1 <= cfg->acq_len;
 }
 
 void als_loop_post(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c_apply, int err, int acq)
@@ -82,7 +155,7 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     int slot = (int)(c & 31);
     int acq_vld = l->err_acq_vld[slot] && loop_acq_cycle(l, cfg, c - ALS_LOOP_DLY_ACQ);
     int trk_vld = l->err_trk_vld[slot] && !loop_acq_cycle(l, cfg, c - ALS_LOOP_DLY_TRK) && !acq_vld;
-    int64_t ea = acq_vld ? l->err_acq[slot] : 0;
+    int64_t ea = acq_vld && !loop_tone_hold(l, cfg, c - ALS_LOOP_DLY_ACQ) ? l->err_acq[slot] : 0;
     int64_t et = trk_vld ? l->err_trk[slot] : 0;
     int64_t p;
     int64_t w;
@@ -103,6 +176,8 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     /* gains, the integrator in 2^-32 bit per bit */
     p = ea * ((int64_t)1 << cfg->acq_kp) + et * ((int64_t)1 << cfg->trk_kp);
     w = als_asr(l->integ, I_FRAC) + p;
+    if (c >= l->kick_at && c < l->kick_at + ALS_KICK_CYCLES)
+        w += l->kick / (2 * ALS_KICK_CYCLES);
     w = w > W_MAX ? W_MAX : (w < -W_MAX ? -W_MAX : w);
     l->word = w;
     /* the fast gear restarts at the end of every interval */
@@ -196,6 +271,7 @@ void als_itr_intake(als_itr_t *it, int64_t c, int rd, const int *x1, const int *
         it->in_read = 1;
         it->c0 = c;
         it->j0 = it->jnext;
+        it->tone_start = INT64_MIN / 2;
         als_loop_start(&it->loop, c);
     } else if (!rd && it->in_read) {
         it->in_read = 0;
@@ -211,6 +287,54 @@ void als_itr_intake(als_itr_t *it, int64_t c, int rd, const int *x1, const int *
         als_loop_cycle(&it->loop, &it->cfg, c, &it->slots[c & 63]);
 }
 
+/* Tone sums over the samples of the first TONE_LEN cycles of an acquisition interval. A preamble of 1100 is a
+   tone at a quarter of the bit rate, so its quadratures are signed sums of the samples by track-2 index modulo 4.
+   The track-1 preamble is a tone of the same frequency, so its crosstalk is taken out with reader 1 first. */
+static void itr_tone(als_itr_t *it, int64_t c)
+{
+    const als_loop_cfg_t *cfg = &it->cfg;
+    als_loop_t *l = &it->loop;
+    int64_t start = loop_acq_latest(l, c);
+    int64_t last = start + cfg->tone_len - 1;
+    int64_t kick_at = last + ALS_TONE_DLY;
+    int64_t amount;
+    int64_t j;
+    int sum[2] = {0, 0};
+    int estimate;
+    int level;
+
+    if (!als_tone_used(cfg) || c < last || start == it->tone_start || start < it->c0)
+        return;
+    it->tone_start = start;
+    if (c >= kick_at)
+        return;
+    for (j = it->slot_j[start & 63]; j < it->slot_j[last & 63] + it->slots[last & 63].n; j++) {
+        int sample = 16 * als_itr_r(it, 1, it->j0, j) - cfg->tone_cross * als_itr_r(it, 0, it->j0, j);
+        sum[j & 1] += (j & 2) ? -sample : sample;
+    }
+    estimate = als_tone_angle(sum[0], sum[1], &level);
+    it->tone_estimate = estimate;
+    it->tone_level = level;
+    it->tone_at = last;
+    if (estimate < cfg->tone_thr && estimate > -cfg->tone_thr)
+        return;
+    if (cfg->tone_mode == 2)
+        amount = estimate < 0 ? TAU_ONE >> 1 : -(TAU_ONE >> 1);
+    else
+        amount = -(int64_t)estimate * ((int64_t)1 << 18);
+    als_loop_kick(l, kick_at, amount);
+}
+
+/* reader 2 for the acquisition error, optionally less the track-1 crosstalk seen through reader 1 */
+static int itr_acq_sample(const als_itr_t *it, int64_t j)
+{
+    int r2 = als_itr_r(it, 1, it->j0, j);
+
+    if (!it->cfg.acq_cancel)
+        return r2;
+    return (int)als_sat(als_asr(16 * (int64_t)r2 - (int64_t)it->cfg.tone_cross * als_itr_r(it, 0, it->j0, j) + 8, 4), 8);
+}
+
 /* samples of cycle c, once the samples of cycle c + 1 are in */
 void als_itr_finish(als_itr_t *it, int64_t c, als_itr_out_t *out)
 {
@@ -224,6 +348,7 @@ void als_itr_finish(als_itr_t *it, int64_t c, als_itr_out_t *out)
     if (c < 0 || !it->slot_read[c & 63])
         return;
     out->n = sl->n;
+    it->slot_j[c & 63] = it->jnext;
     for (i = 0; i < 2; i++) {
         out->kind[i] = sl->kind[i];
         out->bin[i] = sl->bin[i];
@@ -248,9 +373,9 @@ void als_itr_finish(als_itr_t *it, int64_t c, als_itr_out_t *out)
         out->r2[i] = it->r[1][j & (ALS_RHIST - 1)];
 
         /* acquisition error on the pre-equalized reader 2 */
-        z = (int)als_sat(als_asr((int64_t)it->cfg.preeq[0] * als_itr_r(it, 1, it->j0, j) +
-                                     (int64_t)it->cfg.preeq[1] * als_itr_r(it, 1, it->j0, j - 1) +
-                                     (int64_t)it->cfg.preeq[2] * als_itr_r(it, 1, it->j0, j - 2) + 64,
+        z = (int)als_sat(als_asr((int64_t)it->cfg.preeq[0] * itr_acq_sample(it, j) +
+                                     (int64_t)it->cfg.preeq[1] * itr_acq_sample(it, j - 1) +
+                                     (int64_t)it->cfg.preeq[2] * itr_acq_sample(it, j - 2) + 64,
                                  7),
                          8);
         d = z >= 0 ? 1 : -1;
@@ -261,6 +386,8 @@ void als_itr_finish(als_itr_t *it, int64_t c, als_itr_out_t *out)
         ted += (int64_t)zp * d - (int64_t)z * dp;
     }
     out->ted_acq = (int)als_sat(ted, 11);
+    if (it->cfg.tone_mode && it->in_read && it->c0 == c0)
+        itr_tone(it, c);
     if (it->in_read && it->c0 == c0)
         als_loop_post(&it->loop, &it->cfg, c + ALS_LOOP_DLY_ACQ, out->ted_acq, 1);
 }
@@ -288,6 +415,11 @@ static void loop_cfg_default(als_loop_cfg_t *cfg)
     cfg->lock_down = 3;
     cfg->lock_on = 40;
     cfg->lock_off = 12;
+    cfg->tone_mode = (int)(ALS_TONE_RESET & 3u);
+    cfg->tone_thr = (int)((ALS_TONE_RESET >> 8) & 63u);
+    cfg->tone_len = (int)((ALS_TONE_RESET >> 16) & 31u);
+    cfg->tone_cross = (int)((ALS_TONE_RESET >> 24) & 15u);
+    cfg->acq_cancel = (int)((ALS_TONE_RESET >> 2) & 1u);
 }
 
 void *als_mdl_itr_create(void)
