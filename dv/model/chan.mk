@@ -4,7 +4,7 @@ CHAN_CFLAGS := -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Wextra -I$(CHAN_SRC)
 CHAN_LIBS := -lm
 CHAN_MODEL_C := $(wildcard $(CHAN_SRC)/als_model*.c)
 
-.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq loop-lock lms-alltrans
+.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq loop-lock loop-hangup lms-alltrans
 
 $(CHAN_BUILD):
 	mkdir -p $@
@@ -52,11 +52,22 @@ LOCK_SEEDS = $(shell awk '$$1 == "lock_pos" { printf " %s:5e-4", $$2 } $$1 == "l
 # and at the start of every data field of the zero-noise reads of all_transition, long_runs_t1 and long_runs_t2
 LOOP_RUNS := 23:2e-4:0 63:2e-4:1 64:2e-4:2
 
-# LOOP_GEAR sets the GEAR register of the loop-freq and loop-lock reads
-LOOP_GEAR_ARG = $(if $(LOOP_GEAR),gear=$(LOOP_GEAR))
+# LOOP_GEAR and LOOP_TONE set the GEAR and TONE registers of the loop-freq and loop-lock reads
+LOOP_GEAR_ARG = $(if $(LOOP_GEAR),gear=$(LOOP_GEAR)) $(if $(LOOP_TONE),tone=$(LOOP_TONE))
 
 loop-freq: $(CHAN_BUILD)/run_twin
 	$(CHAN_BUILD)/run_twin loop-freq dv/tests/cases/bank_default.txt 3 $(LOOP_GEAR_ARG) $(LOCK_SEEDS) $(LOOP_RUNS)
+
+# lock from phase errors around the hang-up point, 32 seeds each at a read start and after a track-2 step at
+# bit 16 of the second preamble; LOOP_TONE sets the TONE register
+HANGUP_ERRORS := 0.375 0.4375 0.5 0.5625 0.625
+
+loop-hangup: $(CHAN_BUILD)/run_twin
+	@status=0; for scenario in start reacq; do for offset in 5e-4 -5e-4; do for error in $(HANGUP_ERRORS); do \
+	  out=$$($(CHAN_BUILD)/run_twin loop-hangup dv/tests/cases/bank_default.txt $$scenario 101 32 $$offset $$error \
+	    $(if $(LOOP_TONE),reg=38:$(LOOP_TONE))) || status=1; \
+	  echo "$$out" | grep summary; \
+	done; done; done; exit $$status
 
 # known-data lms over two sectors of 1010 (all_transition_lms's channel) and of random data, at zero noise
 lms-alltrans: $(CHAN_BUILD)/run_twin

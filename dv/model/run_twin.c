@@ -303,10 +303,16 @@ static void media_read_open(struct media_read *rd, int seed, double snr_db, int 
 static int64_t *integrator_trace;
 static long integrator_cycles;
 
-/* GEAR word of the loop-freq and loop-lock reads, given as gear=<word>; the reset value otherwise */
+/* GEAR and TONE words of the loop-freq and loop-lock reads, given as gear=<word> and tone=<word>; the reset
+   values otherwise */
 static unsigned loop_gear = ALS_GEAR_RESET;
+static unsigned loop_tone = ALS_TONE_RESET;
 
 static int gear_argument(const char *arg) {
+  if (!strncmp(arg, "tone=", 5)) {
+    loop_tone = (unsigned)strtoul(arg + 5, NULL, 0);
+    return 1;
+  }
   if (strncmp(arg, "gear=", 5)) return 0;
   loop_gear = (unsigned)strtoul(arg + 5, NULL, 0);
   return 1;
@@ -339,6 +345,10 @@ static void *model_read(struct media_read *rd, const char *bank_path, const char
   als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
   if (frame) als_mdl_apb_write(m, 0x0014, frame);
   als_mdl_apb_write(m, 0x0034, loop_gear);
+  if (loop_tone != ALS_TONE_RESET) {
+    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+    als_mdl_apb_write(m, 0x0038, loop_tone);
+  }
   for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
   for (c = 0; c < cycles; c++) {
     long k = 2 * c;
@@ -946,6 +956,10 @@ static int run_loop_lock(int argc, char **argv) {
     als_mdl_apb_write(m, 0x0004, 4);
     als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
     als_mdl_apb_write(m, 0x0034, loop_gear);
+    if (loop_tone != ALS_TONE_RESET) {
+      als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+      als_mdl_apb_write(m, 0x0038, loop_tone);
+    }
     for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
     for (c = 0; c < cycles; c++) {
       int gate = 2 * c >= rd.start && 2 * c < rd.stop;
@@ -990,6 +1004,124 @@ static int run_loop_lock(int argc, char **argv) {
          "(limit 0)\n",
          worst_first, worst_later, LOCK_TARGET, worst_rms, RMS_TARGET, worst_drops);
   return worst_first > LOCK_TARGET || worst_later > LOCK_TARGET || worst_rms > RMS_TARGET || worst_drops > 0;
+}
+
+/* Lock from a given phase error with the default noise, at a read start (start) or after a track-2 step at bit
+   16 of the second preamble (reacq): per read the lock time from the preamble start, the first bit from which
+   the phase error stays within 0.1 bit up to 8,000 bits past the mark, and the rms phase error from preamble
+   bit 400 to there; then the worst, the 95th percentile and the count over 400 bits. Register writes after the
+   bank are given as reg=<offset>:<value> */
+#define HANGUP_WINDOW (HEADER_BITS + 8000)
+#define HANGUP_REGS 8
+
+static int compare_long(const void *a, const void *b) {
+  long x = *(const long *)a, y = *(const long *)b;
+  return x < y ? -1 : x > y;
+}
+
+static int run_loop_hangup(int argc, char **argv) {
+  const char *bank_path = argv[0];
+  int reacq = !strcmp(argv[1], "reacq"), first_seed = atoi(argv[2]), seeds = atoi(argv[3]);
+  double offset = atof(argv[4]), start_error = atof(argv[5]), worst_rms = 0;
+  unsigned reg_offset[HANGUP_REGS], reg_value[HANGUP_REGS];
+  int regs = 0, a, i, over = 0;
+  long *lock_bits;
+  if (seeds < 1) return 2;
+  for (a = 6; a < argc && regs < HANGUP_REGS; a++)
+    if (sscanf(argv[a], "reg=%x:%x", &reg_offset[regs], &reg_value[regs]) == 2) regs++;
+  lock_bits = calloc((size_t)seeds, sizeof(long));
+  for (i = 0; i < seeds; i++) {
+    int seed = first_seed + i, s, t;
+    struct media_read rd;
+    void *m = als_mdl_create();
+    als_model_t *model = (als_model_t *)m;
+    long sector = reacq ? 1 : 0, c, k, n = 0, cycles, bits = 0, count = 0, step_bit;
+    double from, to, square = 0, phase, *error, initial = 0, block_error = 0;
+    int have_initial = 0, block_estimate = 0, block_level = 0;
+    int64_t block_at = -1;
+    rd.chan = als_chan_create(seed);
+    als_chan_set(rd.chan, "t2_offset", offset);
+    if (reacq) {
+      phase = lock_phase_of(seed);
+      als_chan_set(rd.chan, "t2_phase", phase);
+      step_bit = media_sector_start(1) + 16;
+      als_chan_set(rd.chan, "t2_step", start_error);
+      als_chan_set(rd.chan, "t2_step_bit", (double)step_bit);
+    } else {
+      /* the loop starts at tau = 1/2, so the channel is placed start_error below it */
+      double target = 0.5 - start_error;
+      als_chan_set(rd.chan, "t2_phase", 0.0);
+      phase = als_chan_true_tau(rd.chan, READ_LEAD) - target;
+      phase -= floor(phase);
+      als_chan_set(rd.chan, "t2_phase", phase);
+      step_bit = 0;
+    }
+    for (s = 0; s <= sector + 1; s++)
+      for (t = 1; t <= 2; t++) als_chan_write_sector(rd.chan, t, PREAMBLE, SYNC_MARK, SECTOR_BITS, ALS_CHAN_RANDOM);
+    rd.start = READ_LEAD;
+    from = sector ? als_chan_t2_instant(rd.chan, media_sector_start(sector)) : rd.start;
+    to = from + HANGUP_WINDOW;
+    rd.stop = ((long)to + 256) & ~1L;
+    cycles = rd.stop / 2 + 400;
+    error = calloc((size_t)cycles, sizeof(double));
+    if (load_bank_file(m, bank_path)) return 2;
+    als_mdl_apb_write(m, 0x0004, 4);
+    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+    als_mdl_apb_write(m, 0x0034, loop_gear);
+    for (a = 0; a < regs; a++) {
+      als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+      als_mdl_apb_write(m, (int)reg_offset[a], reg_value[a]);
+    }
+    for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+    for (c = 0; c < cycles; c++) {
+      int gate = 2 * c >= rd.start && 2 * c < rd.stop;
+      als_mdl_cycle(m, 1, als_chan_sample(rd.chan, 1, 2 * c), als_chan_sample(rd.chan, 1, 2 * c + 1),
+                    als_chan_sample(rd.chan, 2, 2 * c), als_chan_sample(rd.chan, 2, 2 * c + 1), gate);
+      if (!model->itr.in_read || !gate) continue;
+      k = rd.start + 2 * n;
+      error[n] = wrap((double)model->itr.loop.tau / 16777216.0 - als_chan_true_tau(rd.chan, k));
+      if (block_at < 0 && model->itr.tone_at > 0 && rd.start + 2 * (model->itr.tone_at - model->itr.c0) >= (long)from) {
+        block_at = model->itr.tone_at;
+        block_error = error[n];
+        block_estimate = model->itr.tone_estimate;
+        block_level = model->itr.tone_level;
+      }
+      if (!have_initial && (double)k >= als_chan_t2_instant(rd.chan, step_bit)) {
+        initial = error[n];
+        have_initial = 1;
+      }
+      n++;
+    }
+    for (k = 0; k < n; k++) {
+      double index = rd.start + 2.0 * k;
+      if (index < from || index >= to) continue;
+      if (fabs(error[k]) > LOCK_LIMIT) bits = (long)ceil(index - from) + 2;
+      if (index >= from + 400) {
+        square += error[k] * error[k];
+        count++;
+      }
+    }
+    lock_bits[i] = bits;
+    if (bits > LOCK_TARGET) over++;
+    if (count && sqrt(square / count) > worst_rms) worst_rms = sqrt(square / count);
+    printf("seed %d offset %+.0e %s error %+.4f: initial %+.4f lock %ld rms %.4f", seed, offset,
+           reacq ? "reacq" : "start", start_error, initial, bits, count ? sqrt(square / count) : 0.0);
+    if (block_at >= 0)
+      printf(" tone block at bit %ld error %+.4f estimate %+d level %d", rd.start + 2 * (long)(block_at - model->itr.c0) - (long)from, block_error,
+             block_estimate, block_level);
+    printf("\n");
+    fflush(stdout);
+    free(error);
+    als_mdl_free(m);
+    als_chan_free(rd.chan);
+  }
+  qsort(lock_bits, (size_t)seeds, sizeof(long), compare_long);
+  printf("summary %s offset %+.0e error %+.4f: %d reads, worst lock %ld bits, 95th percentile %ld, over %d: %d, "
+         "worst rms %.4f\n",
+         reacq ? "reacq" : "start", offset, start_error, seeds, lock_bits[seeds - 1],
+         lock_bits[(int)ceil(0.95 * seeds) - 1], LOCK_TARGET, over, worst_rms);
+  free(lock_bits);
+  return over > 0 || worst_rms > RMS_TARGET;
 }
 
 /* Known-data LMS over two full sectors at zero noise and +2e-4, as all_transition_lms runs it: updates and
@@ -1063,6 +1195,7 @@ int main(int argc, char **argv) {
                     "       run_twin alltrans bank-file nn-bank-file nn-file seed:runs-track[:offset] ... |\n"
                     "       run_twin loop-freq bank-file sectors seed:offset ... |\n"
                     "       run_twin loop-lock bank-file sectors seed:offset ... |\n"
+                    "       run_twin loop-hangup bank-file start|reacq first-seed seeds offset error [reg=a:v] |\n"
                     "       run_twin lms bank-file nn-bank-file seed:random ...\n");
     return 2;
   }
@@ -1072,6 +1205,7 @@ int main(int argc, char **argv) {
   if (!strcmp(argv[1], "alltrans")) return argc < 6 ? 2 : run_alltrans(argc - 2, argv + 2);
   if (!strcmp(argv[1], "loop-freq")) return argc < 5 ? 2 : run_loop_freq(argc - 2, argv + 2);
   if (!strcmp(argv[1], "loop-lock")) return argc < 5 ? 2 : run_loop_lock(argc - 2, argv + 2);
+  if (!strcmp(argv[1], "loop-hangup")) return argc < 8 ? 2 : run_loop_hangup(argc - 2, argv + 2);
   if (!strcmp(argv[1], "lms")) return argc < 5 ? 2 : run_lms(argc - 2, argv + 2);
   if (als_twin_load_bank(&cfg, argv[2])) {
     fprintf(stderr, "cannot read bank %s\n", argv[2]);
