@@ -38,6 +38,11 @@ module als_csr (
     output wire [ 3:0] csr_lock_down_o,
     output wire [ 5:0] csr_lock_on_o,
     output wire [ 5:0] csr_lock_off_o,
+    output wire        csr_tone_en_o,
+    output wire        csr_tone_xacq_o,
+    output wire [ 5:0] csr_tone_thr_o,
+    output wire [ 4:0] csr_tone_len_o,
+    output wire [ 3:0] csr_tone_cross_o,
 
     // framing
     output wire [ 9:0] csr_pre_det_o,
@@ -104,6 +109,7 @@ module als_csr (
   localparam [31:0] LOOP_RESET = 32'h004B_294D;
   localparam [31:0] LOCK_RESET = 32'h0C28_0330;
   localparam [31:0] GEAR_RESET = 32'h03FF_0005;
+  localparam [31:0] TONE_RESET = 32'h0410_0805;
   localparam [31:0] PREEQ_RESET = 32'h0000_4000;
   localparam integer NN_NUM = ALS_NN_W_NUM + ALS_NN_B_NUM;
   localparam integer STICKY_W = 15;
@@ -126,6 +132,7 @@ module als_csr (
   localparam [15:0] A_LMS = 16'h002C;
   localparam [15:0] A_LOCK = 16'h0030;
   localparam [15:0] A_GEAR = 16'h0034;
+  localparam [15:0] A_TONE = 16'h0038;
   localparam [15:0] A_SATCNT1 = 16'h0040;
   localparam [15:0] A_SATCNT2 = 16'h0044;
   localparam [15:0] A_MISSCNT1 = 16'h0048;
@@ -149,6 +156,7 @@ module als_csr (
   reg  [         3:0] lms_mu_q;
   reg  [        31:0] lock_q;
   reg  [        25:0] gear_q;
+  reg  [        27:0] tone_q;
   reg  [        31:0] tgt_own_q                                   [         0:1];
   reg  [        31:0] tgt_cross_q                                 [         0:1];
   reg  [         7:0] nn_q                                        [0:2*NN_NUM-1];
@@ -284,6 +292,7 @@ module als_csr (
       A_LMS: reg_rdata_s0 = {28'd0, lms_mu_q};
       A_LOCK: reg_rdata_s0 = lock_q;
       A_GEAR: reg_rdata_s0 = {6'd0, gear_q};
+      A_TONE: reg_rdata_s0 = {4'd0, tone_q};
       A_SATCNT1: reg_rdata_s0 = {16'd0, sat_cnt1_q};
       A_SATCNT2: reg_rdata_s0 = {16'd0, sat_cnt2_q};
       A_MISSCNT1: reg_rdata_s0 = {16'd0, miss_cnt1_q};
@@ -373,6 +382,7 @@ module als_csr (
       lms_mu_q  <= 4'd10;
       lock_q    <= LOCK_RESET;
       gear_q    <= GEAR_RESET[25:0];
+      tone_q    <= TONE_RESET[27:0];
     end else if (wr_reg) begin
       case (addr_s0)
         A_CTRL: begin
@@ -389,6 +399,18 @@ module als_csr (
         A_LMS: lms_mu_q <= pwdata_i[3:0];
         A_LOCK: lock_q <= {2'd0, pwdata_i[29:24], 2'd0, pwdata_i[21:16], 4'd0, pwdata_i[11:0]};
         A_GEAR: gear_q <= {pwdata_i[25:16], 11'd0, pwdata_i[4:0]};
+        A_TONE:
+        tone_q <= {
+          pwdata_i[27:24],
+          3'd0,
+          pwdata_i[20:16],
+          2'd0,
+          pwdata_i[13:8],
+          5'd0,
+          pwdata_i[2],
+          1'b0,
+          pwdata_i[0]
+        };
         default: ;
       endcase
     end
@@ -602,6 +624,11 @@ module als_csr (
   assign csr_lock_down_o = lock_q[11:8];
   assign csr_lock_on_o = lock_q[21:16];
   assign csr_lock_off_o = lock_q[29:24];
+  assign csr_tone_en_o = tone_q[0];
+  assign csr_tone_xacq_o = tone_q[2];
+  assign csr_tone_thr_o = tone_q[13:8];
+  assign csr_tone_len_o = tone_q[20:16];
+  assign csr_tone_cross_o = tone_q[27:24];
   assign csr_pre_det_o = frame_q[9:0];
   assign csr_sync_win_o = frame_q[25:16];
   assign csr_sync_tol_o = frame_q[30:28];

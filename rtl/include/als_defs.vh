@@ -62,6 +62,19 @@ localparam integer ALS_LOOP_INT_MAX = (1 << (ALS_LOOP_INT_W - 1)) - (1 << ALS_LO
 localparam integer ALS_LOOP_KI_W = 5;
 localparam integer ALS_LOOP_GEAR_W = 10;
 
+// preamble tone estimate
+localparam integer ALS_TONE_THR_W = 6;
+localparam integer ALS_TONE_LEN_W = 5;
+localparam integer ALS_TONE_CROSS_W = 4;
+localparam integer ALS_TONE_Q_W = 13;
+localparam integer ALS_TONE_SUM_W = 19;
+localparam integer ALS_TONE_VEC_W = 22;
+localparam integer ALS_TONE_EST_W = 6;
+localparam integer ALS_TONE_LEVEL = 2048;
+localparam integer ALS_TONE_DLY = 13;
+localparam integer ALS_TONE_KICK_CYCLES = 2;
+localparam integer ALS_TONE_KICK_SHIFT = 16;
+
 // fixed pipeline offsets
 localparam integer ALS_INTAKE_LAT = 2;
 localparam integer ALS_ITR_LAT = 6;

@@ -20,6 +20,11 @@ module als_itr (
     input wire [ 3:0] csr_lock_down_i,
     input wire [ 5:0] csr_lock_on_i,
     input wire [ 5:0] csr_lock_off_i,
+    input wire        csr_tone_en_i,
+    input wire        csr_tone_xacq_i,
+    input wire [ 5:0] csr_tone_thr_i,
+    input wire [ 4:0] csr_tone_len_i,
+    input wire [ 3:0] csr_tone_cross_i,
 
     input wire        frm_ted_vld_i,
     input wire [10:0] frm_ted_i,
@@ -75,31 +80,37 @@ module als_itr (
 
   // loop filter and phase accumulator
   wire [ALS_TED_W-1:0] ted_acq_s10;
+  wire                 hold_s10;
+  wire                 kick_s13;
+  wire [          5:0] kick_est_s13;
   wire [ALS_TAU_W-1:0] w_s2;
   wire                 lock_s3;
 
   als_itr_loop u_loop (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .eq_xrd_i       (eq_xrd_i),
-      .eq_xsor_i      (eq_xsor_i),
-      .csr_acq_kp_i   (csr_acq_kp_i),
-      .csr_acq_ki_i   (csr_acq_ki_i),
-      .csr_trk_kp_i   (csr_trk_kp_i),
-      .csr_trk_ki_i   (csr_trk_ki_i),
-      .csr_trk_ki2_i  (csr_trk_ki2_i),
-      .csr_gear_len_i (csr_gear_len_i),
-      .csr_acq_len_i  (csr_acq_len_i),
-      .csr_lock_thr_i (csr_lock_thr_i),
-      .csr_lock_down_i(csr_lock_down_i),
-      .csr_lock_on_i  (csr_lock_on_i),
-      .csr_lock_off_i (csr_lock_off_i),
-      .frm_ted_vld_i  (frm_ted_vld_i),
-      .frm_ted_i      (frm_ted_i),
-      .frm_pre2_i     (frm_pre2_i),
-      .ted_acq_s10_i  (ted_acq_s10),
-      .itr_w_s2_o     (w_s2),
-      .itr_lock_s3_o  (lock_s3)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .eq_xrd_i          (eq_xrd_i),
+      .eq_xsor_i         (eq_xsor_i),
+      .csr_acq_kp_i      (csr_acq_kp_i),
+      .csr_acq_ki_i      (csr_acq_ki_i),
+      .csr_trk_kp_i      (csr_trk_kp_i),
+      .csr_trk_ki_i      (csr_trk_ki_i),
+      .csr_trk_ki2_i     (csr_trk_ki2_i),
+      .csr_gear_len_i    (csr_gear_len_i),
+      .csr_acq_len_i     (csr_acq_len_i),
+      .csr_lock_thr_i    (csr_lock_thr_i),
+      .csr_lock_down_i   (csr_lock_down_i),
+      .csr_lock_on_i     (csr_lock_on_i),
+      .csr_lock_off_i    (csr_lock_off_i),
+      .frm_ted_vld_i     (frm_ted_vld_i),
+      .frm_ted_i         (frm_ted_i),
+      .frm_pre2_i        (frm_pre2_i),
+      .ted_acq_s10_i     (ted_acq_s10),
+      .itr_hold_s10_i    (hold_s10),
+      .itr_kick_s13_i    (kick_s13),
+      .itr_kick_est_s13_i(kick_est_s13),
+      .itr_w_s2_o        (w_s2),
+      .itr_lock_s3_o     (lock_s3)
   );
 
   wire [            3:0] kind_s4;
@@ -213,11 +224,34 @@ module als_itr (
   als_itr_ted u_ted (
       .clk              (clk),
       .rst_n            (rst_n),
+      .itr_r1_s8_i      (itr_r1_o),
       .itr_r2_s8_i      (itr_r2_o),
       .itr_count_s8_i   (count_pipe[SLOT_DLY-1]),
       .itr_sor_s8_i     (itr_sor_o),
       .csr_preeq_i      (csr_preeq_i),
+      .csr_tone_xacq_i  (csr_tone_xacq_i),
+      .csr_tone_cross_i (csr_tone_cross_i),
       .itr_ted_acq_s10_o(ted_acq_s10)
+  );
+
+  // preamble tone estimate, hold and kick
+  als_itr_tone u_tone (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .itr_r1_s8_i       (itr_r1_o),
+      .itr_r2_s8_i       (itr_r2_o),
+      .itr_count_s8_i    (count_pipe[SLOT_DLY-1]),
+      .itr_rd_s8_i       (itr_rd_o),
+      .itr_sor_s8_i      (itr_sor_o),
+      .frm_pre2_i        (frm_pre2_i),
+      .csr_tone_en_i     (csr_tone_en_i),
+      .csr_tone_thr_i    (csr_tone_thr_i),
+      .csr_tone_len_i    (csr_tone_len_i),
+      .csr_tone_cross_i  (csr_tone_cross_i),
+      .csr_acq_len_i     (csr_acq_len_i),
+      .itr_hold_s10_o    (hold_s10),
+      .itr_kick_s13_o    (kick_s13),
+      .itr_kick_est_s13_o(kick_est_s13)
   );
 
 endmodule

@@ -21,6 +21,9 @@ module als_itr_loop (
     input wire [10:0] frm_ted_i,
     input wire        frm_pre2_i,
     input wire [10:0] ted_acq_s10_i,
+    input wire        itr_hold_s10_i,
+    input wire        itr_kick_s13_i,
+    input wire [ 5:0] itr_kick_est_s13_i,
 
     output reg  [27:0] itr_w_s2_o,
     output wire        itr_lock_s3_o
@@ -59,6 +62,7 @@ module als_itr_loop (
   localparam integer MODE_DLY = ALS_LOOP_DLY_TRK - ALS_LOOP_DLY_ACQ;
   localparam integer COUNT_W = 6;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+  localparam integer EST_W = ALS_TONE_EST_W;
 
   // read age of the last intake seen on the port, plus three
   reg  [AGE_W-1:0] ahead_q;
@@ -95,8 +99,9 @@ module als_itr_loop (
   wire acq_mode = age_ahead >= ACQ_DLY && (acq_first || acq_restart || acq_left_q != {LEN_W{1'b0}});
   // a tracking error is dropped when any acquisition cycle lies between its cycle and the applying one
   wire trk_mode = frm_ted_vld_i && age_ahead >= TRK_DLY && mode_q == {MODE_DLY{1'b0}} && !acq_mode;
-  wire acq_apply = eq_xrd_i && acq_mode;
-  wire trk_apply = eq_xrd_i && trk_mode;
+  // errors of the tone hold are neither applied nor counted
+  wire acq_apply = eq_xrd_i && acq_mode && !itr_hold_s10_i;
+  wire trk_apply = eq_xrd_i && trk_mode && !itr_hold_s10_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,6 +151,15 @@ module als_itr_loop (
   wire signed [TERM_W-1:0] intg_term = intg_fits ? intg_long[TERM_W-1:0] :
       (intg_long[SHIFT_W-1] ? TERM_MIN : TERM_MAX);
 
+  // tone kick
+  // The kick takes the place of P, which the hold keeps at zero in both kick cycles, so no third
+  // operand reaches the adder of w.
+  wire kick_apply = itr_kick_s13_i && itr_hold_s10_i && eq_xrd_i;
+  wire signed [TERM_W-1:0] kick_est = {
+    {(TERM_W - EST_W) {itr_kick_est_s13_i[EST_W-1]}}, itr_kick_est_s13_i
+  };
+  wire signed [TERM_W-1:0] kick_term = (-kick_est) <<< ALS_TONE_KICK_SHIFT;
+
   reg signed [TERM_W-1:0] prop_s1;
   reg signed [TERM_W-1:0] intg_s1;
 
@@ -154,7 +168,7 @@ module als_itr_loop (
       prop_s1 <= {TERM_W{1'b0}};
       intg_s1 <= {TERM_W{1'b0}};
     end else begin
-      prop_s1 <= err_wide <<< kp;
+      prop_s1 <= kick_apply ? kick_term : err_wide <<< kp;
       intg_s1 <= intg_term;
     end
   end
@@ -212,7 +226,7 @@ module als_itr_loop (
     end else begin
       ted_s1 <= frm_ted_i;
       ted_s2 <= ted_s1;
-      trk_s1 <= trk_mode;
+      trk_s1 <= trk_mode && !itr_hold_s10_i;
       trk_s2 <= trk_s1;
     end
   end

@@ -74,6 +74,11 @@ module als_top (
   wire [3:0] csr_lock_down;
   wire [5:0] csr_lock_on;
   wire [5:0] csr_lock_off;
+  wire csr_tone_en;
+  wire csr_tone_xacq;
+  wire [5:0] csr_tone_thr;
+  wire [4:0] csr_tone_len;
+  wire [3:0] csr_tone_cross;
   wire [9:0] csr_pre_det;
   wire [9:0] csr_sync_win;
   wire [2:0] csr_sync_tol;
@@ -215,6 +220,11 @@ module als_top (
       .csr_lock_down_o (csr_lock_down),
       .csr_lock_on_o   (csr_lock_on),
       .csr_lock_off_o  (csr_lock_off),
+      .csr_tone_en_o   (csr_tone_en),
+      .csr_tone_xacq_o (csr_tone_xacq),
+      .csr_tone_thr_o  (csr_tone_thr),
+      .csr_tone_len_o  (csr_tone_len),
+      .csr_tone_cross_o(csr_tone_cross),
       .csr_pre_det_o   (csr_pre_det),
       .csr_sync_win_o  (csr_sync_win),
       .csr_sync_tol_o  (csr_sync_tol),
@@ -309,36 +319,41 @@ module als_top (
   );
 
   als_itr u_itr (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .eq_x1_i        (eq_x1),
-      .eq_x2_i        (eq_x2),
-      .eq_xrd_i       (eq_xrd),
-      .eq_xsor_i      (eq_xsor),
-      .eq_xbank_i     (eq_xbank),
-      .csr_acq_kp_i   (csr_acq_kp),
-      .csr_acq_ki_i   (csr_acq_ki),
-      .csr_trk_kp_i   (csr_trk_kp),
-      .csr_trk_ki_i   (csr_trk_ki),
-      .csr_trk_ki2_i  (csr_trk_ki2),
-      .csr_gear_len_i (csr_gear_len),
-      .csr_acq_len_i  (csr_acq_len),
-      .csr_preeq_i    (csr_preeq),
-      .csr_lock_thr_i (csr_lock_thr),
-      .csr_lock_down_i(csr_lock_down),
-      .csr_lock_on_i  (csr_lock_on),
-      .csr_lock_off_i (csr_lock_off),
-      .frm_ted_vld_i  (frm_ted_vld),
-      .frm_ted_i      (frm_ted),
-      .frm_pre2_i     (frm_pre2),
-      .itr_kind_o     (itr_kind),
-      .itr_bin_o      (itr_bin),
-      .itr_r1_o       (itr_r1),
-      .itr_r2_o       (itr_r2),
-      .itr_rd_o       (itr_rd),
-      .itr_sor_o      (itr_sor),
-      .itr_bank_o     (itr_bank),
-      .itr_lock_o     (itr_lock)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .eq_x1_i         (eq_x1),
+      .eq_x2_i         (eq_x2),
+      .eq_xrd_i        (eq_xrd),
+      .eq_xsor_i       (eq_xsor),
+      .eq_xbank_i      (eq_xbank),
+      .csr_acq_kp_i    (csr_acq_kp),
+      .csr_acq_ki_i    (csr_acq_ki),
+      .csr_trk_kp_i    (csr_trk_kp),
+      .csr_trk_ki_i    (csr_trk_ki),
+      .csr_trk_ki2_i   (csr_trk_ki2),
+      .csr_gear_len_i  (csr_gear_len),
+      .csr_acq_len_i   (csr_acq_len),
+      .csr_preeq_i     (csr_preeq),
+      .csr_lock_thr_i  (csr_lock_thr),
+      .csr_lock_down_i (csr_lock_down),
+      .csr_lock_on_i   (csr_lock_on),
+      .csr_lock_off_i  (csr_lock_off),
+      .csr_tone_en_i   (csr_tone_en),
+      .csr_tone_xacq_i (csr_tone_xacq),
+      .csr_tone_thr_i  (csr_tone_thr),
+      .csr_tone_len_i  (csr_tone_len),
+      .csr_tone_cross_i(csr_tone_cross),
+      .frm_ted_vld_i   (frm_ted_vld),
+      .frm_ted_i       (frm_ted),
+      .frm_pre2_i      (frm_pre2),
+      .itr_kind_o      (itr_kind),
+      .itr_bin_o       (itr_bin),
+      .itr_r1_o        (itr_r1),
+      .itr_r2_o        (itr_r2),
+      .itr_rd_o        (itr_rd),
+      .itr_sor_o       (itr_sor),
+      .itr_bank_o      (itr_bank),
+      .itr_lock_o      (itr_lock)
   );
 
   als_frm u_frm (

@@ -58,6 +58,7 @@ module als_itr_tb;
     int          want_lock;
     real         phase_step;
     int          want_clamp;
+    int unsigned tone;
     int          alone;
   } case_t;
 
@@ -80,6 +81,7 @@ module als_itr_tb;
   logic [ 3:0] lock_down;
   logic [ 5:0] lock_on;
   logic [ 5:0] lock_off;
+  logic [31:0] tone;
   logic        pre2;
   logic        ted_vld;
   logic [10:0] ted;
@@ -112,6 +114,11 @@ module als_itr_tb;
       .csr_lock_down_i(lock_down),
       .csr_lock_on_i  (lock_on),
       .csr_lock_off_i (lock_off),
+      .csr_tone_en_i   (tone[0]),
+      .csr_tone_xacq_i (tone[2]),
+      .csr_tone_thr_i  (tone[13:8]),
+      .csr_tone_len_i  (tone[20:16]),
+      .csr_tone_cross_i(tone[27:24]),
       .frm_ted_vld_i  (ted_vld),
       .frm_ted_i      (ted),
       .frm_pre2_i     (pre2),
@@ -392,6 +399,7 @@ module als_itr_tb;
     lock_down = tc.lock[11:8];
     lock_on   = tc.lock[21:16];
     lock_off  = tc.lock[29:24];
+    tone      = tc.tone;
     pre2      = 1'b0;
     eq_x1     = '0;
     eq_x2     = '0;
@@ -547,6 +555,7 @@ module als_itr_tb;
     tc.want_lock = 0;
     tc.phase_step = 0.0;
     tc.want_clamp = 0;
+    tc.tone = 0;
     tc.alone = 0;
     return tc;
   endfunction
