@@ -494,6 +494,89 @@ least that long before the first mark. A loop that coasted through
 an all-transition run, or that took a phase step, is therefore pulled in on the next preamble with the
 acquisition gains, as at a read start.
 
+Preamble tone estimate
+~~~~~~~~~~~~~~~~~~~~~~
+
+A track-2 preamble of 1100 is a tone at a quarter of the bit rate. Sampled once per track-2 bit, its phase
+gives the timing error modulo one bit at every phase, including half a bit, where both error detectors
+have zero mean and the loop would wait for noise to move it off. With EN of the TONE register set, every
+acquisition interval begins with a tone estimate. The loop holds while the estimate is formed and then
+corrects its phase in one kick through the loop word, so the acquisition error pulls in only the residue.
+
+Both readers' interpolated samples of track-2 sample ``j`` are combined into
+
+.. code-block:: text
+
+   q[j] = 16 r2'[j] - CROSS r1'[j]
+
+which removes the track-1 signal from reader 2 when CROSS/16 is the crosstalk of track 1 into reader 2
+relative to reader 1. The track-1 preamble is a tone of the same frequency, and without this term its
+crosstalk moves the estimate by up to about 0.15 bit. For an interval that starts in intake cycle ``s``,
+the block holds the samples that the loop emits for the track-1 bits of intake cycles ``s`` to
+``b = s + LEN - 1``, with ``j`` counted from the read start:
+
+.. code-block:: text
+
+   C = sum over the block of  q[j] for j mod 4 = 0,  -q[j] for j mod 4 = 2
+   S = sum over the block of  q[j] for j mod 4 = 1,  -q[j] for j mod 4 = 3
+   U = C + S
+   V = S - C
+   if |U| >= |V|:  x = |U|,  y = V if U >= 0, else -V
+   else:           x = |V|,  y = -U if V >= 0, else U
+   L = x
+   a = 0
+   for i = 1 to 4, with A = 19, 10, 5, 3:
+       if y >= 0:  x' = x + (y >>> i),  y' = y - (x >>> i),  a = a + A[i]
+       else:       x' = x - (y >>> i),  y' = y + (x >>> i),  a = a - A[i]
+       x = x', y = y'
+   e = a
+
+The rotation by 45 degrees puts a sample on the bit centre at angle zero, and the fold into the quarter
+turn around zero reduces the timing error modulo one bit. ``e`` is in units of 2^-6 bit and estimates
+``tau`` less the channel's phase over the block. It takes only the values plus or minus 1, 7, 11, 17, 21,
+27, 31 and 37. ``L`` is ``max(|U|, |V|)``, the level of the tone in the block.
+
+A kick is made when ``L >= 2048`` and ``|e| >= THR``. The loop word of intake cycles ``b + 13`` and
+``b + 14`` is then
+
+.. code-block:: text
+
+   w = clamp((I >>> 8) + P + Kq, -W_MAX, W_MAX)      Kq = (-e) << 16
+
+and ``Kq`` is zero in every other cycle. ``P`` is zero in both cycles because of the hold, so the clamp
+never cuts the kick, and over the four track-1 bits of the two cycles ``tau`` moves by ``-e/64`` bit. THR
+of 0 or 1 kicks every block that passes the level test, and THR above 37 never kicks. A block whose level
+is below 2048 (no preamble, or constant reader samples) makes no kick.
+
+The errors of intake cycles ``s`` to ``b + 14`` are held: the loop applies no error of either kind in
+cycles ``s + 10`` to ``b + 24``, where they fall due, and counts none, so ``P`` is zero, ``I``, the gear
+count and the lock count keep their values, and the loop coasts on ``I``. The tracking errors due in
+those cycles are dropped as in every interval. The errors of cycles before ``s`` fall due in cycles ``s``
+to ``s + 9`` and are applied or held by their own cycles, so the loop can still move while the first ten
+cycles of the block are sampled. The interval then runs on with the acquisition error until its
+end. An estimate and its hold are made only when ``LEN >= 1`` and ``LEN + 14 <= ACQ_LEN``, so LEN of zero
+gives neither and the kick always ends inside the interval.
+
+The hold follows the intake cycle of each error: an error of cycle ``c`` is held when ``c - s'`` is at most
+``LEN + 13`` for the latest start ``s'`` at or before ``c``. A start in cycle ``s'`` cancels a block that
+has not ended (``s' <= b``), an estimate in progress and the share of a kick in every cycle from ``s'``
+on, and begins a new block. A read start cancels every block, hold and kick of the read before, and a
+kick is applied only within the read that formed its block. Reset clears the sums, the hold and the kick.
+
+The kick is added through the loop word, which the loop adds once per emitted track-2 sample. A slip in
+the four kick bits therefore adds one share of ``Kq`` (a track-2 slip) or drops one (a track-1 slip), so
+a kick across the wrap moves ``tau`` by three to five shares instead of four, and the acquisition error
+after the hold takes out the residue.
+
+With XACQ set, the acquisition error takes ``sat8((q[j] + 8) >>> 4)`` in place of ``r2'[j]`` at the input
+of its pre-equalizer, whether EN is set or not, and its delay stays 10 cycles. Its sign decisions then see
+track 2 alone. The track-1 preamble, at the same frequency, otherwise moves the lock point of the
+acquisition error by up to about 0.2 bit, which tracking must take out at its lower gain. With CROSS of
+zero, XACQ gives ``r2'[j]`` exactly.
+
+The double-precision twin has no tone estimate and no XACQ, so on reads that start near half a bit it
+keeps the slow pull-in of the loop without them.
+
 Data without timing information
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

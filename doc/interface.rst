@@ -262,6 +262,13 @@ write one to set.
      - see fields
      - [4:0] TRK_KI2, the slow-gear integral shift in units of 2^-32 bit per bit, [25:16] GEAR_LEN, the
        tracking errors of the fast gear
+   * - 0x0038
+     - TONE
+     - RW
+     - 0x04100805
+     - [0] EN, the preamble tone estimate, [2] XACQ, the crosstalk-free acquisition error, [13:8] THR
+       (8), the smallest kicked estimate in 2^-6 bit, [20:16] LEN (16), the tone block in intake cycles,
+       [27:24] CROSS (4), the weight of reader 1 in 2^-4
    * - 0x0040, 0x0044
      - SATCNT1, SATCNT2
      - WC
@@ -315,13 +322,21 @@ the end of a data field from 943 to 29 units RMS (``make loop-freq``) and the st
 integrator error that the acquisition interval of a later preamble leaves. TRK_KI2 equal to TRK_KI + 8
 gives a single gear, and every value of both fields is accepted.
 
+TONE resets to 0x04100805 (EN 1, XACQ 1, THR 8, LEN 16, CROSS 4), the rule of the preamble tone estimate in
+the architecture manual. CROSS is the crosstalk of track 1 into reader 2 relative to the track-1 signal in
+reader 1, in units of 2^-4. The reset value matches the default test channel, whose crosstalk is 0.25, and
+CROSS must be written for other heads. LEN of zero, or LEN + 14 above ACQ_LEN, gives no estimate and no
+hold.
+
 T2_LOCK is the state of a lock detector on the track-2 tracking errors that the loop applies. Its count
 runs from 0 to 63. Each applied tracking error ``e`` with ``|e| <= LOCK_THR`` adds one, up to 63, and each
 other error takes LOCK_DOWN away, down to zero. T2_LOCK is set when the count is at least LOCK_ON after
 an error, and cleared when it is at most LOCK_OFF and below LOCK_ON. The count and T2_LOCK are cleared by
 reset and at the first intake cycle of a read, change only in cycles that apply a tracking error, and hold
 after the read ends. Tracking errors of acquisition cycles are not applied, so for an interval from
-cycle ``s`` to ``e - 1`` they hold from cycle ``s + 10`` to ``e + 15``.
+cycle ``s`` to ``e - 1`` they hold from cycle ``s + 10`` to ``e + 15``. With EN of TONE set, the loop also
+applies no acquisition error in cycles ``s + 10`` to ``s + LEN + 23`` while it forms the tone estimate,
+and the count and T2_LOCK hold through those cycles as well.
 
 With the defaults, T2_LOCK is first set after at least 40 errors, and from a full count it falls on the
 17th consecutive error outside LOCK_THR, which covers 34 bits. On the default test channel at plus or

@@ -17,6 +17,7 @@
 #define ALS_LMS 0x002Cu
 #define ALS_LOCK 0x0030u
 #define ALS_GEAR 0x0034u
+#define ALS_TONE 0x0038u
 #define ALS_SATCNT1 0x0040u
 #define ALS_SATCNT2 0x0044u
 #define ALS_MISSCNT1 0x0048u
@@ -39,6 +40,7 @@
 #define ALS_LMS_RESET 10u
 #define ALS_LOCK_RESET 0x0C280330u
 #define ALS_GEAR_RESET 0x03FF0005u
+#define ALS_TONE_RESET 0x04100805u
 
 /* CTRL */
 #define ALS_CTRL_LMS_EN (1u << 0)
@@ -90,6 +92,11 @@
 #define ALS_LOCK_VALUE(thr, down, on, off) \
   (((thr) & 0xFFu) | (((down) & 0xFu) << 8) | (((on) & 0x3Fu) << 16) | (((off) & 0x3Fu) << 24))
 #define ALS_GEAR_VALUE(trk_ki2, gear_len) (((trk_ki2) & 0x1Fu) | (((gear_len) & 0x3FFu) << 16))
+#define ALS_TONE_EN (1u << 0)
+#define ALS_TONE_XACQ (1u << 2)
+#define ALS_TONE_VALUE(en, xacq, thr, len, cross)                                     \
+  (((en) & 0x1u) | (((xacq) & 0x1u) << 2) | (((thr) & 0x3Fu) << 8) | (((len) & 0x1Fu) << 16) | \
+   (((cross) & 0xFu) << 24))
 
 /* coefficient banks */
 #define ALS_BANK0 0x1000u

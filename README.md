@@ -172,6 +172,9 @@ of a read only.
   of bits in a twin probe outside the make targets.
 - The twin's float perceptron turns most 1010 track-2 bits wrong in pass 2, so it is no pass-2 reference
   for that pattern, and the twin acquires at the start of a read only.
+- The twin has no preamble tone estimate and no crosstalk-free acquisition error (TONE), so on reads that
+  start near half a bit it keeps the slow pull-in that the fixed-point loop no longer has at the TONE
+  reset value.
 - Known data: a count of 15 first beats to discard holds until the read ends. No test reaches that limit,
   which only the framing checker's assertions cover. The testbench's known-data driver drops its beats
   only at the gate fall of a planned read, not after the forced-gate bursts of `sat_counts` and
