@@ -549,8 +549,9 @@ of 0 or 1 kicks every block that passes the level test, and THR above 37 never k
 is below 2048 (no preamble, or constant reader samples) makes no kick.
 
 The errors of intake cycles ``s`` to ``b + 14`` are held: the loop applies no error of either kind in
-cycles ``s + 10`` to ``b + 24``, where they fall due, and counts none, so ``P`` is zero, ``I``, the gear
-count and the lock count keep their values, and the loop coasts on ``I``. The tracking errors due in
+cycles ``s + 10`` to ``b + 24``, where they fall due, and counts none, so ``P`` is zero, ``I`` and the lock
+count keep their values, and the loop coasts on ``I``. The gear count restarts at the interval's end as
+usual, also when ``ACQ_LEN = LEN + 14`` leaves no acquisition error to apply after the hold. The tracking errors due in
 those cycles are dropped as in every interval. The errors of cycles before ``s`` fall due in cycles ``s``
 to ``s + 9`` and are applied or held by their own cycles, so the loop can still move while the first ten
 cycles of the block are sampled. The interval then runs on with the acquisition error until its

@@ -90,6 +90,8 @@ void als_mdl_itr_config(void *h, int acq_kp, int acq_ki, int trk_kp, int trk_ki,
                         unsigned lock);
 /* GEAR register word, TRK_KI2 in [4:0] and GEAR_LEN in [25:16] */
 void als_mdl_itr_gear(void *h, unsigned gear);
+/* TONE register word, EN [0], XACQ [2], THR [13:8], LEN [20:16], CROSS [27:24] */
+void als_mdl_itr_tone(void *h, unsigned tone);
 void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, int ted_trk, int ted_trk_vld,
                        int *kind, int *bin, int *n, int *r1, int *r2, int *lock);
 void als_mdl_itr_pre2(void *h);

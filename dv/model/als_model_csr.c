@@ -83,7 +83,7 @@ void als_csr_loop_cfg(const als_csr_t *r, als_loop_cfg_t *cfg)
     cfg->acq_len = (r->loop >> 16) & 1023;
     cfg->trk_ki2 = r->gear & 31;
     cfg->gear_len = (r->gear >> 16) & 1023;
-    cfg->tone_mode = r->tone & 3;
+    cfg->tone_en = r->tone & 1;
     cfg->tone_thr = (r->tone >> 8) & 63;
     cfg->tone_len = (r->tone >> 16) & 31;
     cfg->tone_cross = (r->tone >> 24) & 15;
@@ -516,7 +516,7 @@ void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t
         break;
     case 0x38:
         if (write)
-            r->tone = data & 0x0F1F3F07u;
+            r->tone = data & ALS_TONE_MASK;
         *value = r->tone;
         break;
     case 0x40:

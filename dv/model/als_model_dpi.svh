@@ -73,6 +73,7 @@ import "DPI-C" function void als_mdl_itr_config(input chandle h, input int acq_k
                                                 input int trk_kp, input int trk_ki, input int acq_len,
                                                 input int unsigned preeq, input int unsigned lock);
 import "DPI-C" function void als_mdl_itr_gear(input chandle h, input int unsigned gear);
+import "DPI-C" function void als_mdl_itr_tone(input chandle h, input int unsigned tone);
 import "DPI-C" function void als_mdl_itr_cycle(input chandle h, input int rd, input int x1_0, input int x1_1,
                                                input int x2_0, input int x2_1, input int ted_trk,
                                                input int ted_trk_vld, output int kind, output int bin,

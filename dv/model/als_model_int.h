@@ -166,7 +166,9 @@ int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state,
 #define ALS_LOCK_MAX 63
 #define ALS_SLIP_GAP 64
 #define ALS_GEAR_RESET 0x03FF0005u
-#define ALS_TONE_RESET 0x04100800u
+#define ALS_TONE_RESET 0x04100805u
+#define ALS_TONE_MASK 0x0F1F3F05u
+#define ALS_TONE_LEVEL 2048
 #define ALS_TONE_DLY 13
 #define ALS_KICK_CYCLES 2
 
@@ -183,7 +185,7 @@ typedef struct {
     int lock_down;
     int lock_on;
     int lock_off;
-    int tone_mode;
+    int tone_en;
     int tone_thr;
     int tone_len;
     int tone_cross;
@@ -216,12 +218,13 @@ typedef struct {
     int err_trk_vld[32];
     int64_t kick;
     int64_t kick_at;
+    int64_t kick_start;
 } als_loop_t;
 
 void als_loop_start(als_loop_t *l, int64_t c);
 void als_loop_acq_start(als_loop_t *l, int64_t c);
 void als_loop_post(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c_apply, int err, int acq);
-void als_loop_kick(als_loop_t *l, int64_t c_kick, int64_t amount);
+void als_loop_kick(als_loop_t *l, int64_t start, int64_t c_kick, int64_t amount);
 int als_tone_used(const als_loop_cfg_t *cfg);
 int als_tone_angle(int in_phase, int quadrature, int *level);
 void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loop_slots_t *slots);

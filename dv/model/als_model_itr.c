@@ -112,21 +112,21 @@ static int loop_acq_end(const als_loop_t *l, const als_loop_cfg_t *cfg, int64_t 
     return !loop_acq_cycle(l, cfg, c) && loop_acq_cycle(l, cfg, c - 1);
 }
 
-/* phase kick from the preamble tone, spread evenly over its cycles from cycle c_kick */
-void als_loop_kick(als_loop_t *l, int64_t c_kick, int64_t amount)
+/* phase kick from the tone block of the interval started in cycle start, added to the word of every kick cycle */
+void als_loop_kick(als_loop_t *l, int64_t start, int64_t c_kick, int64_t amount)
 {
     l->kick = amount;
     l->kick_at = c_kick;
+    l->kick_start = start;
 }
 
-/* An interval with a tone estimate holds the loop from its start to the last kick cycle. The acquisition errors
-   of those intake cycles are applied as zero, so the integrator keeps its value and tracking errors are still
-   dropped as without the hold. */
+/* The errors of intake cycles s to b + 14 are held, each by the latest start at or before its own cycle, so a
+   restart holds exactly the errors of its own block and kick. */
 static int loop_tone_hold(const als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c)
 {
     int64_t start = loop_acq_latest(l, c);
 
-    if (!cfg->tone_mode || !als_tone_used(cfg) || !loop_acq_cycle(l, cfg, c))
+    if (!cfg->tone_en || !als_tone_used(cfg) || !loop_acq_cycle(l, cfg, c))
         return 0;
     return c < start + cfg->tone_len + ALS_TONE_DLY + ALS_KICK_CYCLES - 1;
 }
@@ -155,7 +155,8 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     int slot = (int)(c & 31);
     int acq_vld = l->err_acq_vld[slot] && loop_acq_cycle(l, cfg, c - ALS_LOOP_DLY_ACQ);
     int trk_vld = l->err_trk_vld[slot] && !loop_acq_cycle(l, cfg, c - ALS_LOOP_DLY_TRK) && !acq_vld;
-    int64_t ea = acq_vld && !loop_tone_hold(l, cfg, c - ALS_LOOP_DLY_ACQ) ? l->err_acq[slot] : 0;
+    int held = acq_vld && loop_tone_hold(l, cfg, c - ALS_LOOP_DLY_ACQ);
+    int64_t ea = acq_vld && !held ? l->err_acq[slot] : 0;
     int64_t et = trk_vld ? l->err_trk[slot] : 0;
     int64_t p;
     int64_t w;
@@ -176,11 +177,14 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     /* gains, the integrator in 2^-32 bit per bit */
     p = ea * ((int64_t)1 << cfg->acq_kp) + et * ((int64_t)1 << cfg->trk_kp);
     w = als_asr(l->integ, I_FRAC) + p;
-    if (c >= l->kick_at && c < l->kick_at + ALS_KICK_CYCLES)
-        w += l->kick / (2 * ALS_KICK_CYCLES);
+
+    /* a later start cancels the kick from its own cycle on */
+    if (c >= l->kick_at && c < l->kick_at + ALS_KICK_CYCLES && loop_acq_latest(l, c) == l->kick_start)
+        w += l->kick;
     w = w > W_MAX ? W_MAX : (w < -W_MAX ? -W_MAX : w);
     l->word = w;
-    /* the fast gear restarts at the end of every interval */
+
+    /* the fast gear restarts at the end of every interval, held or not */
     if (loop_acq_end(l, cfg, c))
         l->gear_count = 0;
     kt = l->gear_count < cfg->gear_len ? cfg->trk_ki + I_FRAC : cfg->trk_ki2;
@@ -297,7 +301,6 @@ static void itr_tone(als_itr_t *it, int64_t c)
     int64_t start = loop_acq_latest(l, c);
     int64_t last = start + cfg->tone_len - 1;
     int64_t kick_at = last + ALS_TONE_DLY;
-    int64_t amount;
     int64_t j;
     int sum[2] = {0, 0};
     int estimate;
@@ -310,19 +313,18 @@ static void itr_tone(als_itr_t *it, int64_t c)
         return;
     for (j = it->slot_j[start & 63]; j < it->slot_j[last & 63] + it->slots[last & 63].n; j++) {
         int sample = 16 * als_itr_r(it, 1, it->j0, j) - cfg->tone_cross * als_itr_r(it, 0, it->j0, j);
-        sum[j & 1] += (j & 2) ? -sample : sample;
+        int64_t index = j - it->j0;
+        sum[index & 1] += (index & 2) ? -sample : sample;
     }
     estimate = als_tone_angle(sum[0], sum[1], &level);
     it->tone_estimate = estimate;
     it->tone_level = level;
     it->tone_at = last;
-    if (estimate < cfg->tone_thr && estimate > -cfg->tone_thr)
+
+    /* amplitude gate and threshold */
+    if (level < ALS_TONE_LEVEL || (estimate < cfg->tone_thr && estimate > -cfg->tone_thr))
         return;
-    if (cfg->tone_mode == 2)
-        amount = estimate < 0 ? TAU_ONE >> 1 : -(TAU_ONE >> 1);
-    else
-        amount = -(int64_t)estimate * ((int64_t)1 << 18);
-    als_loop_kick(l, kick_at, amount);
+    als_loop_kick(l, start, kick_at, (int64_t)(-estimate) * ((int64_t)1 << 16));
 }
 
 /* reader 2 for the acquisition error, optionally less the track-1 crosstalk seen through reader 1 */
@@ -386,7 +388,7 @@ void als_itr_finish(als_itr_t *it, int64_t c, als_itr_out_t *out)
         ted += (int64_t)zp * d - (int64_t)z * dp;
     }
     out->ted_acq = (int)als_sat(ted, 11);
-    if (it->cfg.tone_mode && it->in_read && it->c0 == c0)
+    if (it->cfg.tone_en && it->in_read && it->c0 == c0)
         itr_tone(it, c);
     if (it->in_read && it->c0 == c0)
         als_loop_post(&it->loop, &it->cfg, c + ALS_LOOP_DLY_ACQ, out->ted_acq, 1);
@@ -415,7 +417,7 @@ static void loop_cfg_default(als_loop_cfg_t *cfg)
     cfg->lock_down = 3;
     cfg->lock_on = 40;
     cfg->lock_off = 12;
-    cfg->tone_mode = (int)(ALS_TONE_RESET & 3u);
+    cfg->tone_en = (int)(ALS_TONE_RESET & 1u);
     cfg->tone_thr = (int)((ALS_TONE_RESET >> 8) & 63u);
     cfg->tone_len = (int)((ALS_TONE_RESET >> 16) & 31u);
     cfg->tone_cross = (int)((ALS_TONE_RESET >> 24) & 15u);
@@ -456,6 +458,17 @@ void als_mdl_itr_gear(void *h, unsigned gear)
 
     u->it.cfg.trk_ki2 = (int)(gear & 31u);
     u->it.cfg.gear_len = (int)((gear >> 16) & 1023u);
+}
+
+void als_mdl_itr_tone(void *h, unsigned tone)
+{
+    itr_unit_t *u = (itr_unit_t *)h;
+
+    u->it.cfg.tone_en = (int)(tone & 1u);
+    u->it.cfg.acq_cancel = (int)((tone >> 2) & 1u);
+    u->it.cfg.tone_thr = (int)((tone >> 8) & 63u);
+    u->it.cfg.tone_len = (int)((tone >> 16) & 31u);
+    u->it.cfg.tone_cross = (int)((tone >> 24) & 15u);
 }
 
 void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, int ted_trk, int ted_trk_vld,

@@ -1286,7 +1286,13 @@ static void register_test(void)
     als_mdl_apb_write(m, 0x0033, 0x5A);
     idle(m, 1);
     check(als_mdl_apb_read(m, 0x0030, &err) == 0x5Au, "address bits 1:0 ignored on writes");
-    check(als_mdl_apb_read(m, 0x0034, &err) == 0x03FF000Au && err == 0, "GEAR reset value");
+    check(als_mdl_apb_read(m, 0x0034, &err) == 0x03FF0005u && err == 0, "GEAR reset value");
+    check(als_mdl_apb_read(m, 0x0038, &err) == 0x04100805u && err == 0, "TONE reset value");
+    als_mdl_apb_write(m, 0x0038, 0xFFFFFFFFu);
+    idle(m, 1);
+    check(als_mdl_apb_read(m, 0x0038, &err) == 0x0F1F3F05u && err == 0, "TONE holds EN, XACQ, THR, LEN and CROSS only");
+    als_mdl_apb_write(m, 0x0038, 0x04100805u);
+    idle(m, 1);
     als_mdl_apb_write(m, 0x0034, 0xFFFFFFFFu);
     idle(m, 1);
     check(als_mdl_apb_read(m, 0x0034, &err) == 0x03FF001Fu && err == 0, "GEAR holds TRK_KI2 and GEAR_LEN only");
@@ -2004,6 +2010,233 @@ static void print_bank(const bank_t *b)
     printf("  own 0x%08x cross 0x%08x\n", b->own, b->cross);
 }
 
+/* preamble tone estimate of the loop unit, against a separate reading of the rule */
+#define TONE_CYCLES 160
+
+typedef struct {
+    int64_t word[TONE_CYCLES];
+    int64_t tau[TONE_CYCLES];
+    int n[TONE_CYCLES];
+    int r1[TONE_CYCLES][3];
+    int r2[TONE_CYCLES][3];
+    long c0[TONE_CYCLES];
+} tone_trace_t;
+
+static int tone_vector_angle(int64_t c_sum, int64_t s_sum, int64_t *level)
+{
+    static const int step[4] = {19, 10, 5, 3};
+    int64_t u = c_sum + s_sum;
+    int64_t v = s_sum - c_sum;
+    int64_t x;
+    int64_t y;
+    int a = 0;
+    int i;
+
+    if (llabs(u) >= llabs(v)) {
+        x = llabs(u);
+        y = u >= 0 ? v : -v;
+    } else {
+        x = llabs(v);
+        y = v >= 0 ? -u : u;
+    }
+    *level = x;
+    for (i = 1; i <= 4; i++) {
+        int64_t x_next = y >= 0 ? x + floor_shift(y, i) : x - floor_shift(y, i);
+        int64_t y_next = y >= 0 ? y - floor_shift(x, i) : y + floor_shift(x, i);
+        a += y >= 0 ? step[i - 1] : -step[i - 1];
+        x = x_next;
+        y = y_next;
+    }
+    return a;
+}
+
+/* Reader 2 carries a tone of 1100 at the given phase (or a constant), reader 1 a weaker tone that CROSS takes
+   out, no tracking errors. pre2_after lists the cycles after which the framing reports a start, and the read
+   is low in cycles gap_from to gap_from + gap_len - 1. */
+static void tone_run(unsigned tone, int constant, double phase, const long *pre2_after, int pre2_count,
+                     long gap_from, long gap_len, tone_trace_t *t)
+{
+    void *h = als_mdl_itr_create();
+    long c;
+    long c0 = 0;
+    int i;
+
+    memset(t, 0, sizeof(*t));
+    als_mdl_itr_tone(h, tone);
+    for (c = 0; c <= TONE_CYCLES; c++) {
+        int rd = !(c >= gap_from && c < gap_from + gap_len);
+        int x1[2];
+        int x2[2];
+        int lane;
+        int kind;
+        int bin;
+        int n;
+        int r1[3];
+        int r2[3];
+        int lock;
+
+        if (rd && c > 0 && c == gap_from + gap_len)
+            c0 = c;
+        for (lane = 0; lane < 2; lane++) {
+            double arg = M_PI / 2 * (2 * c + lane) + phase;
+            x2[lane] = constant ? 20 : (int)lrint(40.0 * sin(arg));
+            x1[lane] = constant ? 20 : (int)lrint(12.0 * sin(arg + 1.1));
+        }
+        als_mdl_itr_cycle(h, rd, x1[0] & 127, x1[1] & 127, x2[0] & 127, x2[1] & 127, 0, 0, &kind, &bin, &n, r1, r2,
+                          &lock);
+        for (i = 0; i < pre2_count; i++)
+            if (pre2_after[i] == c)
+                als_mdl_itr_pre2(h);
+        if (c < TONE_CYCLES) {
+            t->word[c] = rd ? als_mdl_itr_word(h) : 0;
+            t->tau[c] = als_mdl_itr_tau(h);
+            t->c0[c] = c0;
+        }
+        if (c > 0) {
+            t->n[c - 1] = n;
+            for (i = 0; i < n; i++) {
+                t->r1[c - 1][i] = r1[i];
+                t->r2[c - 1][i] = r2[i];
+            }
+        }
+    }
+    als_mdl_itr_free(h);
+}
+
+/* estimate of the block of cycles first to last, track-2 index from the read start c0 */
+static int tone_block(const tone_trace_t *t, long c0, long first, long last, int cross, int64_t *level)
+{
+    int64_t sum[2] = {0, 0};
+    long j = 0;
+    long c;
+    int i;
+
+    for (c = c0; c <= last; c++)
+        for (i = 0; i < t->n[c]; i++, j++) {
+            int64_t q = 16 * t->r2[c][i] - cross * t->r1[c][i];
+            if (c >= first)
+                sum[j & 1] += (j & 2) ? -q : q;
+        }
+    return tone_vector_angle(sum[0], sum[1], level);
+}
+
+static void tone_angle_test(void)
+{
+    unsigned seed = 909;
+    int bad = 0;
+    int values = 0;
+    int i;
+
+    for (i = 0; i < 200000; i++) {
+        int c_sum = (int)(rand24(&seed) % 262144u) - 131072;
+        int s_sum = (int)(rand24(&seed) % 262144u) - 131072;
+        int level;
+        int64_t expected_level;
+        int e = als_tone_angle(c_sum >> (i % 17), s_sum >> (i % 13), &level);
+        int expected = tone_vector_angle(c_sum >> (i % 17), s_sum >> (i % 13), &expected_level);
+        int magnitude = e < 0 ? -e : e;
+
+        if (e != expected || level != expected_level)
+            bad++;
+        if (magnitude != 1 && magnitude != 7 && magnitude != 11 && magnitude != 17 && magnitude != 21 &&
+            magnitude != 27 && magnitude != 31 && magnitude != 37)
+            values++;
+    }
+    check(bad == 0 && values == 0, "tone angle: fold and four vectoring steps, only the 16 listed values");
+}
+
+static void tone_test(void)
+{
+    const unsigned on = 0x04100805u;
+    const unsigned no_kick = 0x04103F05u;
+    tone_trace_t kick;
+    tone_trace_t held;
+    tone_trace_t other;
+    int64_t level;
+    long restart[1];
+    long c;
+    int e;
+    int bad;
+    char what[200];
+
+    /* the kick alone, against the same block with THR 63 */
+    tone_run(on, 0, 0.9, NULL, 0, -1, 0, &kick);
+    tone_run(no_kick, 0, 0.9, NULL, 0, -1, 0, &held);
+    e = tone_block(&kick, 0, 0, 15, 4, &level);
+    check(level >= ALS_TONE_LEVEL && (e >= 8 || e <= -8), "tone: the test tone gives a kicked estimate");
+    bad = 0;
+    for (c = 0; c < 40; c++) {
+        int64_t expected = (c == 28 || c == 29) ? ((int64_t)(-e) << 16) : 0;
+        if (kick.word[c] != expected || held.word[c] != 0)
+            bad++;
+    }
+    snprintf(what, sizeof(what), "tone: estimate %d level %ld, w = (-e) << 16 in cycles b + 13 and b + 14 and 0 "
+             "elsewhere up to b + 24, %d wrong", e, (long)level, bad);
+    printf("%s\n", what);
+    check(bad == 0, what);
+    check(kick.tau[29] - kick.tau[27] == 4 * ((int64_t)(-e) << 16) && held.tau[29] == held.tau[27],
+          "tone: the kick moves tau by -e/64 bit over its four bits");
+
+    /* LEN 0 is EN 0 */
+    tone_run(0x04000805u, 0, 0.9, NULL, 0, -1, 0, &kick);
+    tone_run(0x04100804u, 0, 0.9, NULL, 0, -1, 0, &other);
+    bad = 0;
+    for (c = 0; c < TONE_CYCLES; c++)
+        if (kick.word[c] != other.word[c])
+            bad++;
+    check(bad == 0 && other.word[10] != 0, "tone: LEN 0 gives no estimate and no hold");
+
+    /* constant samples fail the level gate, although their estimate is above THR */
+    tone_run(on, 1, 0.0, NULL, 0, -1, 0, &kick);
+    tone_run(no_kick, 1, 0.0, NULL, 0, -1, 0, &held);
+    e = tone_block(&kick, 0, 0, 15, 4, &level);
+    bad = 0;
+    for (c = 0; c < TONE_CYCLES; c++)
+        if (kick.word[c] != held.word[c])
+            bad++;
+    snprintf(what, sizeof(what), "tone: constant samples, estimate %d level %ld, no kick, %d words differ", e,
+             (long)level, bad);
+    check(level < ALS_TONE_LEVEL && (e >= 8 || e <= -8) && bad == 0, what);
+
+    /* a start at b + 5 cancels the pending kick and begins a new block */
+    restart[0] = 14;
+    tone_run(on, 0, 0.9, restart, 1, -1, 0, &kick);
+    e = tone_block(&kick, 0, 20, 35, 4, &level);
+    bad = 0;
+    for (c = 0; c < 60; c++) {
+        int64_t expected = (c == 48 || c == 49) ? ((int64_t)(-e) << 16) : 0;
+        if (kick.word[c] != expected)
+            bad++;
+    }
+    snprintf(what, sizeof(what), "tone: a start at b + 5 cancels the kick, the new block kicks %d in b' + 13 and "
+             "b' + 14, %d words wrong", -e, bad);
+    check(bad == 0 && e != 0 && level >= ALS_TONE_LEVEL, what);
+
+    /* a start at b + 14 keeps the share already applied and cancels the second */
+    restart[0] = 23;
+    tone_run(on, 0, 0.9, restart, 1, -1, 0, &kick);
+    e = tone_block(&kick, 0, 0, 15, 4, &level);
+    check(kick.word[28] == ((int64_t)(-e) << 16) && kick.word[29] == 0, "tone: a start at b + 14 cancels the kick "
+          "from its own cycle on");
+
+    /* a read start cancels the kick of the read before, ended at b + 2 and at b + 12 */
+    for (c = 18; c <= 28; c += 10) {
+        long c1 = c + 3;
+        long k;
+        tone_run(on, 0, 0.9, NULL, 0, c, 3, &kick);
+        e = tone_block(&kick, c1, c1, c1 + 15, 4, &level);
+        bad = 0;
+        for (k = c1; k < c1 + 40; k++) {
+            int64_t expected = (k == c1 + 28 || k == c1 + 29) ? ((int64_t)(-e) << 16) : 0;
+            if (kick.c0[k] != c1 || kick.word[k] != expected)
+                bad++;
+        }
+        snprintf(what, sizeof(what), "tone: a read ending in cycle b + %ld, new read 3 cycles later kicks only its "
+                 "own %d, %d words wrong", c - 16, -e, bad);
+        check(bad == 0 && level >= ALS_TONE_LEVEL, what);
+    }
+}
+
 int main(int argc, char **argv)
 {
     bank_t fitted;
@@ -2017,6 +2250,8 @@ int main(int argc, char **argv)
     gear_directed_test(5);
     gear_directed_test(0);
     gear_directed_test(1023);
+    tone_angle_test();
+    tone_test();
     bm_test();
     random_spread_test();
 
