@@ -322,8 +322,8 @@ the end of a data field from 943 to 29 units RMS (``make loop-freq``) and the st
 integrator error that the acquisition interval of a later preamble leaves. TRK_KI2 equal to TRK_KI + 8
 gives a single gear, and every value of both fields is accepted.
 
-TONE resets to 0x04100805 (EN 1, XACQ 1, THR 8, LEN 16, CROSS 4), the rule of the preamble tone estimate in
-the architecture manual. CROSS is the crosstalk of track 1 into reader 2 relative to the track-1 signal in
+TONE resets to 0x04100805 (EN 1, XACQ 1, THR 8, LEN 16, CROSS 4), so the preamble tone estimate of the
+architecture manual (section Preamble tone estimate) is on from reset. CROSS is the crosstalk of track 1 into reader 2 relative to the track-1 signal in
 reader 1, in units of 2^-4. The reset value matches the default test channel, whose crosstalk is 0.25, and
 CROSS must be written for other heads. LEN of zero, or LEN + 14 above ACQ_LEN, gives no estimate and no
 hold.
