@@ -610,8 +610,9 @@ within 400 bits. The fast gear must also outlast the pull-back after a later pre
 interval can leave ``I`` some 4,000 units off. With GEAR_LEN 512 and TRK_KI2 5 the data field of
 ``long_runs_t2`` that follows such a preamble drifted 1.46 bit, against 0.19 bit with one gear and with
 GEAR_LEN 1023. The bit-exact model with the default LOOP and GEAR registers gives the following integrator
-errors (``make loop-freq``), with the default noise on the three-sector reads of ``make lock`` and at zero
-noise on the reads of ``all_transition``, ``long_runs_t1`` and ``long_runs_t2`` at +2x10^-4.
+errors (``make loop-freq``), with TONE at 0x04100800 (no tone estimate, no XACQ) and at its reset value,
+with the default noise on the three-sector reads of ``make lock`` and at zero noise on the reads of
+``all_transition``, ``long_runs_t1`` and ``long_runs_t2`` at +2x10^-4.
 
 .. list-table::
    :header-rows: 1
@@ -620,24 +621,31 @@ noise on the reads of ``all_transition``, ``long_runs_t1`` and ``long_runs_t2`` 
      - reads
      - TRK_KI2 10 (one gear)
      - TRK_KI2 5, GEAR_LEN 1023
+     - the same, TONE reset
    * - first preamble end
      - default noise, 24 reads
      - 4,208 RMS, 7,167 worst
      - 4,208 RMS, 7,167 worst
+     - 2,114 RMS, 3,624 worst
    * - later preamble ends
      - default noise, 48 sectors
      - 3,371 RMS, 6,419 worst
      - 3,399 RMS, 6,510 worst
+     - 1,163 RMS, 2,654 worst
    * - data field ends
      - default noise, 72 sectors
      - 943 RMS, 2,283 worst
+     - 29 RMS, 75 worst
      - 29 RMS, 75 worst
    * - 1010 data field starts
      - zero noise, 6 fields
      - -1,343 to -3,723
      - -1,343 to -3,632
+     - +81 to +565
 
-The loop therefore still misses the bound at the start of a 1010 data field by a factor of 12 to 33. At
+Without the tone estimate the loop misses the bound at the start of a 1010 data field by a factor of 12 to
+33. At the TONE reset value it is within the bound at the first sector's field (81 units) and misses it by
+up to a factor of 5 at the second (489 to 565 units). At
 the end of a data field it is within the bound on all 72 sectors, so a 1010 run that begins late in a long
 data field can coast through 36,864 bits.
 
