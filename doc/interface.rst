@@ -318,9 +318,9 @@ steps drain. Address bits 1:0 are ignored. Perceptron weights and biases read ba
 
 GEAR resets to 0x03FF0005 (TRK_KI2 5, GEAR_LEN 1023), because this slow gear cuts the integrator error at
 the end of a data field from 943 to 29 units RMS (``make loop-freq``) and the steady RMS phase error of
-``make loop-lock`` from 0.0314 to 0.0270 bit, while the longest fast gear lets the loop pull back the
-integrator error that the acquisition interval of a later preamble leaves. TRK_KI2 equal to TRK_KI + 8
-gives a single gear, and every value of both fields is accepted.
+``make loop-lock`` from 0.0314 to 0.0270 bit with the tone estimate off, while the longest fast gear lets
+the loop pull back the integrator error that the acquisition interval of a later preamble leaves. TRK_KI2
+equal to TRK_KI + 8 gives a single gear, and every value of both fields is accepted.
 
 TONE resets to 0x04100805 (EN 1, XACQ 1, THR 8, LEN 16, CROSS 4), so the preamble tone estimate of the
 architecture manual (section Preamble tone estimate) is on from reset. CROSS is the crosstalk of track 1 into reader 2 relative to the track-1 signal in
