@@ -30,6 +30,18 @@ module als_itr_sva (
     input logic        acq_mode,
     input logic        acq_apply,
     input logic        trk_apply,
+    input logic        gear_clear,
+    input logic        hold,
+    input logic        kick_apply,
+    input logic        kick_out,
+    input logic        kick_go,
+    input logic        kick_cancel,
+    input logic [ 6:0] kick_est_next,
+    input logic [ 5:0] kick_est,
+    input logic        kick_level,
+    input logic [ 5:0] tone_thr,
+    input logic [25:0] prop_s1,
+    input logic [25:0] intg_s1,
     input logic        lock_count,
     input logic        lock_inside,
     input logic [ 5:0] lock_count_q,
@@ -175,14 +187,17 @@ module als_itr_sva (
   assert property (read_start |=> gear_q == 10'd0);
 
   a_gear_acq :
-  assert property (acq_apply |=> gear_q == 10'd0);
+  assert property (gear_clear |=> gear_q == 10'd0);
+
+  a_gear_with_acq :
+  assert property (acq_apply |-> gear_clear);
 
   logic [9:0] gear_next;
 
   always_comb gear_next = gear_q + 10'(trk_apply && gear_q < gear_len);
 
   a_gear_step :
-  assert property (!read_start && !acq_apply |=> gear_q == $past(gear_next));
+  assert property (!read_start && !gear_clear |=> gear_q == $past(gear_next));
 
   a_gear_limit :
   assert property ($stable(gear_len) && gear_q <= gear_len |=> gear_q <= gear_len);
@@ -249,6 +264,45 @@ module als_itr_sva (
   a_lock_clear :
   assert property (lock_count && !read_start ##1 lock_count_q <= lock_off && lock_count_q < lock_on |-> !lock_q);
 
+  // tone hold and kick
+  int est_value;
+  int kick_value;
+
+  always_comb begin
+    est_value  = int'(signed'(kick_est_next));
+    kick_value = -int'(signed'(kick_est)) * 65536;
+  end
+
+  a_hold_applies_nothing :
+  assert property (hold && !kick_apply |=> prop_s1 == 26'd0 && intg_s1 == 26'd0);
+
+  a_kick_in_hold :
+  assert property (kick_apply |-> hold);
+
+  a_kick_word :
+  assert property (kick_apply |=> int'(signed'(prop_s1)) == $past(kick_value) && intg_s1 == 26'd0);
+
+  a_kick_after_estimate :
+  assert property (kick_out |-> $past(kick_go) || $past(kick_go, 2) && !$past(kick_cancel));
+
+  a_kick_two_cycles :
+  assert property (kick_go ##1 !kick_cancel |-> kick_out ##1 kick_out);
+
+  a_kick_gate :
+  assert property (kick_go |-> kick_level && (est_value < 0 ? -est_value : est_value) >= int'(tone_thr));
+
+  a_estimate_values :
+  assert property (kick_go |-> est_value % 2 != 0 && est_value >= -37 && est_value <= 37);
+
+  c_kick :
+  cover property (kick_apply);
+
+  c_kick_cancel :
+  cover property (kick_cancel);
+
+  c_hold :
+  cover property (hold && acq_mode);
+
   c_acq_restart :
   cover property (pre2 && !read_start && since_start < int'(acq_len));
 
@@ -273,42 +327,54 @@ module als_itr_sva (
 endmodule
 
 bind als_itr als_itr_sva u_als_itr_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .itr_kind_o  (itr_kind_o),
-    .itr_bin_o   (itr_bin_o),
-    .itr_r1_o    (itr_r1_o),
-    .itr_r2_o    (itr_r2_o),
-    .itr_rd_o    (itr_rd_o),
-    .itr_sor_o   (itr_sor_o),
-    .rd_s4       (rd_s4),
-    .kind_s4     (kind_s4),
-    .count_s4    (count_s4),
-    .pick_s4     (pick_s4),
-    .pos_s4      (pos_s4),
-    .bin_s5      (bin_pipe[0]),
-    .w_s2        (w_s2),
-    .tau_q       (u_nco.tau_q),
-    .int_q       (u_loop.int_q),
-    .gear_q      (u_loop.gear_q),
-    .gear_len    (csr_gear_len_i),
-    .gear_fast   (u_loop.gear_fast),
-    .acq_kp      (csr_acq_kp_i),
-    .acq_ki      (csr_acq_ki_i),
-    .trk_kp      (csr_trk_kp_i),
-    .trk_ki      (csr_trk_ki_i),
-    .pre2        (u_loop.pre_q),
-    .read_start  (u_loop.read_start),
-    .age_ahead   (u_loop.age_ahead),
-    .acq_len     (csr_acq_len_i),
-    .acq_mode    (u_loop.acq_mode),
-    .acq_apply   (u_loop.acq_apply),
-    .trk_apply   (u_loop.trk_apply),
-    .lock_count  (u_loop.lock_count),
-    .lock_inside (u_loop.lock_inside),
-    .lock_count_q(u_loop.count_q),
-    .lock_q      (u_loop.lock_q),
-    .lock_down   (csr_lock_down_i),
-    .lock_on     (csr_lock_on_i),
-    .lock_off    (csr_lock_off_i)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .itr_kind_o   (itr_kind_o),
+    .itr_bin_o    (itr_bin_o),
+    .itr_r1_o     (itr_r1_o),
+    .itr_r2_o     (itr_r2_o),
+    .itr_rd_o     (itr_rd_o),
+    .itr_sor_o    (itr_sor_o),
+    .rd_s4        (rd_s4),
+    .kind_s4      (kind_s4),
+    .count_s4     (count_s4),
+    .pick_s4      (pick_s4),
+    .pos_s4       (pos_s4),
+    .bin_s5       (bin_pipe[0]),
+    .w_s2         (w_s2),
+    .tau_q        (u_nco.tau_q),
+    .int_q        (u_loop.int_q),
+    .gear_q       (u_loop.gear_q),
+    .gear_len     (csr_gear_len_i),
+    .gear_fast    (u_loop.gear_fast),
+    .acq_kp       (csr_acq_kp_i),
+    .acq_ki       (csr_acq_ki_i),
+    .trk_kp       (csr_trk_kp_i),
+    .trk_ki       (csr_trk_ki_i),
+    .pre2         (u_loop.pre_q),
+    .read_start   (u_loop.read_start),
+    .age_ahead    (u_loop.age_ahead),
+    .acq_len      (csr_acq_len_i),
+    .acq_mode     (u_loop.acq_mode),
+    .acq_apply    (u_loop.acq_apply),
+    .trk_apply    (u_loop.trk_apply),
+    .gear_clear   (u_loop.gear_clear),
+    .hold         (u_loop.itr_hold_s10_i),
+    .kick_apply   (u_loop.kick_apply),
+    .kick_out     (u_tone.itr_kick_s13_o),
+    .kick_go      (u_tone.kick_go),
+    .kick_cancel  (u_tone.kick_cancel),
+    .kick_est_next(u_tone.est),
+    .kick_est     (u_tone.itr_kick_est_s13_o),
+    .kick_level   (u_tone.level_s12),
+    .tone_thr     (csr_tone_thr_i),
+    .prop_s1      (u_loop.prop_s1),
+    .intg_s1      (u_loop.intg_s1),
+    .lock_count   (u_loop.lock_count),
+    .lock_inside  (u_loop.lock_inside),
+    .lock_count_q (u_loop.count_q),
+    .lock_q       (u_loop.lock_q),
+    .lock_down    (csr_lock_down_i),
+    .lock_on      (csr_lock_on_i),
+    .lock_off     (csr_lock_off_i)
 );

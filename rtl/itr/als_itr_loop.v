@@ -99,7 +99,8 @@ module als_itr_loop (
   wire acq_mode = age_ahead >= ACQ_DLY && (acq_first || acq_restart || acq_left_q != {LEN_W{1'b0}});
   // a tracking error is dropped when any acquisition cycle lies between its cycle and the applying one
   wire trk_mode = frm_ted_vld_i && age_ahead >= TRK_DLY && mode_q == {MODE_DLY{1'b0}} && !acq_mode;
-  // errors of the tone hold are neither applied nor counted
+  // errors of the tone hold are neither applied nor counted, but the gear count still restarts there
+  wire gear_clear = eq_xrd_i && acq_mode;
   wire acq_apply = eq_xrd_i && acq_mode && !itr_hold_s10_i;
   wire trk_apply = eq_xrd_i && trk_mode && !itr_hold_s10_i;
 
@@ -121,14 +122,14 @@ module als_itr_loop (
     end
   end
 
-  // gear count, restarted at a read start and by every applied acquisition error
+  // gear count, restarted at a read start and in every acquisition cycle
   reg [GEAR_W-1:0] gear_q;
   wire gear_fast = gear_q < csr_gear_len_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gear_q <= {GEAR_W{1'b0}};
-    end else if (read_start || acq_apply) begin
+    end else if (read_start || gear_clear) begin
       gear_q <= {GEAR_W{1'b0}};
     end else if (trk_apply && gear_fast) begin
       gear_q <= gear_q + 1'b1;

@@ -50,6 +50,11 @@ module als_csr_tb;
   wire              csr_bank;
   wire              csr_lms_en;
   wire              csr_lms_kd;
+  wire              csr_tone_en;
+  wire              csr_tone_xacq;
+  wire  [      5:0] csr_tone_thr;
+  wire  [      4:0] csr_tone_len;
+  wire  [      3:0] csr_tone_cross;
   /* verilator lint_on UNUSEDSIGNAL */
 
   als_csr dut (
@@ -85,6 +90,11 @@ module als_csr_tb;
       .csr_lock_down_o (csr_open_4[6]),
       .csr_lock_on_o   (csr_open_6[0]),
       .csr_lock_off_o  (csr_open_6[1]),
+      .csr_tone_en_o   (csr_tone_en),
+      .csr_tone_xacq_o (csr_tone_xacq),
+      .csr_tone_thr_o  (csr_tone_thr),
+      .csr_tone_len_o  (csr_tone_len),
+      .csr_tone_cross_o(csr_tone_cross),
       .csr_pre_det_o   (csr_open_10[1]),
       .csr_sync_win_o  (csr_open_10[2]),
       .csr_sync_tol_o  (csr_sync_tol),
@@ -606,8 +616,8 @@ module als_csr_tb;
     apb_q.delete();
     apb_phase = 0;
     stream_q.delete();
-    paused   = 1'b0;
-    m_state  = M_IDLE;
+    paused = 1'b0;
+    m_state = M_IDLE;
     lms_bits = 2'b00;
     m_read_pos = 0;
     m_cappos = 0;
@@ -809,8 +819,8 @@ module als_csr_tb;
     $display("capture reads set up 0 to 5 cycles after step 4,095: %0d %0d %0d %0d %0d %0d",
              edge_read_hits[0], edge_read_hits[1], edge_read_hits[2], edge_read_hits[3],
              edge_read_hits[4], edge_read_hits[5]);
-    $display("step 0 on lane 1: %0d, restarts on lane 1: %0d, CAPPOS read %0d times while done", m_step0_lane1,
-             m_restarts_lane1, cappos_exact);
+    $display("step 0 on lane 1: %0d, restarts on lane 1: %0d, CAPPOS read %0d times while done",
+             m_step0_lane1, m_restarts_lane1, cappos_exact);
     $display(
         "captures %0d, restarts %0d, arms taken %0d, ignored %0d, capture reads %0d with data, %0d refused",
         m_captures, m_restarts, arms_taken, arms_ignored, reads_data, reads_refused);

@@ -9,6 +9,7 @@ module als_itr_tb;
   localparam int PRE_END_GUARD = 8;
   localparam int unsigned LOCK_RESET = 32'h0C28_0330;
   localparam int unsigned GEAR_RESET = 32'h03FF_0005;
+  localparam int unsigned TONE_RESET = 32'h0410_0805;
   localparam int ERROR_PRINT_LIMIT = 30;
   localparam real PI = 3.14159265358979;
   localparam int W_MAX = (1 << 22) - 1;
@@ -59,6 +60,8 @@ module als_itr_tb;
     real         phase_step;
     int          want_clamp;
     int unsigned tone;
+    int          tone_random;
+    int          want_kick;
     int          alone;
   } case_t;
 
@@ -196,6 +199,25 @@ module als_itr_tb;
     return value & 127;
   endfunction
 
+  // TONE of a case, from its own generator so that the stimulus stays that of the seed
+  function automatic int unsigned tone_pick(int seed);
+    longint unsigned state = longint'(seed) * 64'd2862933555777941757 + 64'd3037000493;
+    int unsigned draw[6];
+    int thr_set[9] = '{0, 1, 8, 11, 17, 21, 37, 38, 63};
+    for (int i = 0; i < 6; i++) begin
+      state   = state * 64'd6364136223846793005 + 64'd1442695040888963407;
+      draw[i] = int'(state >> 33);
+    end
+    case (draw[0] % 8)
+      0, 1, 2: return TONE_RESET;
+      3: return TONE_RESET & ~32'h1 ^ ((draw[1] & 1) << 2);
+      4: return TONE_RESET & ~32'h001F_0000;
+      default:
+      return 32'h1 | ((draw[1] & 1) << 2) | (thr_set[draw[2] % 9] << 8) | ((draw[3] % 32) << 16) |
+          ((draw[4] % 16) << 24);
+    endcase
+  endfunction
+
   // read gate pattern, samples and expected values from the model
   function automatic void build_case(case_t tc);
     int n = tc.cycles;
@@ -297,6 +319,7 @@ module als_itr_tb;
     als_mdl_itr_config(model, tc.acq_kp, tc.acq_ki, tc.trk_kp, tc.trk_ki, tc.acq_len, tc.preeq,
                        tc.lock);
     als_mdl_itr_gear(model, GEAR_RESET);
+    als_mdl_itr_tone(model, tc.tone);
     true_phase = 0.5;
     pulse_sign = -1;
     word_clamped = 0;
@@ -383,8 +406,10 @@ module als_itr_tb;
     int locks = 0;
     int samples = 0;
     int reads = 0;
+    int kicks = 0;
     int last_checked;
 
+    if (tc.tone_random != 0) tc.tone = tone_pick(tc.seed);
     build_case(tc);
 
     acq_kp    = 4'(tc.acq_kp);
@@ -504,6 +529,7 @@ module als_itr_tb;
       end
       c = t - PRE_LAT;
       pre2 = c >= 0 && c < n && s_pre[c] != 0;
+      if (u_dut.u_loop.kick_apply) kicks++;
       @(negedge clk);
     end
     rst_n = 1'b1;
@@ -511,6 +537,7 @@ module als_itr_tb;
     if (tc.want_slip2 != 0 && slip2 == 0) fail($sformatf("%s saw no track-2 slip", tc.name));
     if (tc.want_slip1 != 0 && slip1 == 0) fail($sformatf("%s saw no track-1 slip", tc.name));
     if (tc.want_lock != 0 && locks == 0) fail($sformatf("%s never locked", tc.name));
+    if (tc.want_kick != 0 && kicks == 0) fail($sformatf("%s made no tone kick", tc.name));
     if (tc.want_clamp != 0 && word_clamped == 0)
       fail($sformatf("%s never drove the loop word to its limit", tc.name));
     total_cycles += n;
@@ -519,9 +546,9 @@ module als_itr_tb;
     total_slip1 += slip1;
     total_reads += reads;
     $display(
-        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d word_peak=%0d word_clamped=%0d tau=%0.3f..%0.3f errors=%0d",
+        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d tone=%h kick_cycles=%0d word_peak=%0d word_clamped=%0d tau=%0.3f..%0.3f errors=%0d",
         total_errors == errors_before ? "PASS" : "FAIL", tc.name, n, reads, samples, slip2, slip1,
-        locks, word_peak, word_clamped, real'(tau_low) / 16777216.0, real'(tau_high) / 16777216.0,
+        locks, tc.tone, kicks, word_peak, word_clamped, real'(tau_low) / 16777216.0, real'(tau_high) / 16777216.0,
         total_errors - errors_before);
   endtask
 
@@ -555,7 +582,9 @@ module als_itr_tb;
     tc.want_lock = 0;
     tc.phase_step = 0.0;
     tc.want_clamp = 0;
-    tc.tone = 0;
+    tc.tone = TONE_RESET;
+    tc.tone_random = 1;
+    tc.want_kick = 0;
     tc.alone = 0;
     return tc;
   endfunction
@@ -726,6 +755,46 @@ module als_itr_tb;
       tc.read_max = 1200;
       tc.want_slip2 = 1;
       tc.want_slip1 = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // preamble tone at a half-bit step every read start, at the reset TONE
+      tc = base_case("tone_kick", seed + 17);
+      tc.samples = SRC_SINE;
+      tc.offset = 5.0e-4;
+      tc.acq_len = 75;
+      tc.phase_step = 0.5;
+      tc.read_min = 150;
+      tc.read_max = 400;
+      tc.tone_random = 0;
+      tc.want_kick = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // framing starts close together, across blocks, estimates and kicks
+      tc = base_case("tone_restart", seed + 18);
+      tc.samples = SRC_SINE;
+      tc.offset = -1.0e-3;
+      tc.acq_len = 60;
+      tc.phase_step = 0.375;
+      tc.ted = TED_RANDOM;
+      tc.ted_span = 30;
+      tc.pre_per_mille = 40;
+      tc.read_min = 200;
+      tc.read_max = 700;
+      tc.tone_random = 0;
+      tc.tone = 32'h0410_0105;
+      tc.want_kick = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // weak and strong tones with random TONE fields
+      tc = base_case("tone_fields", seed + 19);
+      tc.samples = SRC_SINE;
+      tc.amplitude = (round % 2) != 0 ? 3.0 : 55.0;
+      tc.offset = 2.0e-4;
+      tc.acq_len = 50;
+      tc.phase_step = 0.25;
+      tc.pre_per_mille = 5;
+      tc.read_min = 100;
+      tc.read_max = 500;
       if (selected(tc, only)) run_case(tc);
 
       // Largest acquisition gains, track 2 stepped by half a bit at every read start. It runs alone,

@@ -20,6 +20,7 @@ static const struct {
     {"LMS", ALS_LMS, ALS_LMS_RESET},
     {"LOCK", ALS_LOCK, ALS_LOCK_RESET},
     {"GEAR", ALS_GEAR, ALS_GEAR_RESET},
+    {"TONE", ALS_TONE, ALS_TONE_RESET},
     {"SATCNT1", ALS_SATCNT1, 0u},
     {"SATCNT2", ALS_SATCNT2, 0u},
     {"MISSCNT1", ALS_MISSCNT1, 0u},

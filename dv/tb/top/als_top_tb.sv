@@ -26,6 +26,7 @@ module als_top_tb;
   localparam int REG_LOOP = 'h0024;
   localparam int REG_LOCK = 'h0030;
   localparam int REG_GEAR = 'h0034;
+  localparam int REG_TONE = 'h0038;
   localparam int LOCK_RESET = 'h0C28_0330;
   localparam int REG_SATCNT1 = 'h0040;
   localparam int REG_SATCNT2 = 'h0044;
@@ -1637,7 +1638,7 @@ module als_top_tb;
   endtask
 
   task automatic check_access_errors();
-    int unmapped[] = '{'h0038, 'h003C, 'h0064, 'h0FFC, 'h10C0, 'h1108, 'h13FC, 'h19C0, 'h1A88, 'h1FFC,
+    int unmapped[] = '{'h003C, 'h0064, 'h0FFC, 'h10C0, 'h1108, 'h13FC, 'h19C0, 'h1A88, 'h1FFC,
                        'h20C0, 'h2108, 'h29C0, 'h2A88, 'h2FFC, 'h3000, 'h7FFC};
     int capture_error = 0;
 
@@ -1668,7 +1669,8 @@ module als_top_tb;
     probe_partial(BANK1_BASE + 4 * 3, 32'h155, 'b0011, BANK1_BASE + 4 * 3);
     probe_partial(BANK1_BASE + 'h104, 32'h0F0F_0F0F, 'b1000, BANK1_BASE + 'h104);
     probe_partial(BANK1_BASE + 'h400, 32'h7F, 'b1110, BANK1_BASE + 'h400);
-    probe_partial('h0038, 32'hFFFF_FFFF, 'b0111, REG_LOCK);
+    probe_partial(REG_TONE, 32'h0, 'b0111, REG_TONE);
+    probe_partial('h003C, 32'hFFFF_FFFF, 'b0111, REG_LOCK);
     probe_partial(BANK1_BASE + 'h108, 32'h7F7F_7F7F, 'b1011, BANK1_BASE + 'h104);
 
     // read-only registers take a write without an error
