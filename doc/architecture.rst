@@ -358,16 +358,20 @@ at that delay.
 Timing loop (als_itr)
 ---------------------
 
-The loop keeps ``tau`` in units of 2^-24 bit and a frequency integrator ``I``. At the first cycle of a read
-``tau = 1/2`` and ``I = 0``. In cycle ``c`` the word ``w = I + P`` is fixed, and each track-1 bit ``k`` of
-the cycle, lane 0 first, is handled as follows:
+The loop keeps ``tau`` in units of 2^-24 bit, a frequency integrator ``I`` and a guard count ``G``. At
+the first cycle of a read ``tau = 1/2``, ``I = 0`` and ``G = 0``. In cycle ``c`` the word ``w = I + P`` is
+fixed, and each track-1 bit ``k`` of the cycle, lane 0 first, is handled as follows:
 
 .. code-block:: text
 
-   if tau >= 9/8:  emit a track-2 slip sample at k - tau;  tau = tau - 1 + w
-   if tau < -1/8:  track-1 slip for a[k], no sample;        tau = tau + 1
-   else:           emit the partner of a[k] at k - tau;     bin = clamp(floor(16 tau), 0, 15)
-                                                            tau = tau + w
+   if G > 0:         emit the partner of a[k] at k - tau;     bin = clamp(floor(16 tau), 0, 15)
+                     tau = clamp(tau + w, -3/8, 11/8 - 2^-24);  G = G - 1
+   elif tau >= 9/8:  emit a track-2 slip sample at k - tau;  tau = tau - 1 + w
+                     emit the partner of a[k] at k - tau;     bin = clamp(floor(16 tau), 0, 15)
+                     tau = tau + w;  G = 63
+   elif tau < -1/8:  track-1 slip for a[k], no sample;        tau = tau + 1;  G = 63
+   else:             emit the partner of a[k] at k - tau;     bin = clamp(floor(16 tau), 0, 15)
+                     tau = tau + w
 
 Between ``-1/8`` and 0 and between 1 and ``9/8`` the bin is clamped, which is the wrap hysteresis. A cycle
 therefore emits one, two or three track-2 samples, in time order. A sample at ``p = k - tau`` uses
@@ -428,10 +432,9 @@ more carries ``I`` past the opposite limit from anywhere in its range.
 
 An error is applied only within the read that produced it. ``ea(m)`` and ``et(m)`` are zero in a cycle
 that applies no error of their kind. T2_LOCK follows the lock rule of the interface manual. Its count is
-updated in each cycle that applies a tracking error. The loop word is clamped just below 1/4 bit per bit. A larger negative word could
-make one track-1 bit take a track-2 slip and then a track-1 slip, which one lane cannot carry. The clamp
-holds for every error and gain, in acquisition and in tracking. With the clamp ``tau`` stays at or above
--3/8 and below 11/8 after every bit.
+updated in each cycle that applies a tracking error. The loop word is clamped just below 1/4 bit per bit, for every
+error and gain, in acquisition and in tracking, so a bit outside a guard moves ``tau`` less than 1/4 bit
+past the hysteresis band.
 
 ``I`` is held within I_MAX, just below 2^-9 bit per bit, which is about four times the offset range of
 plus or minus 5x10^-4 (8,389 units). I_MAX is a multiple of 256, so ``I >>> 8`` stays within plus or minus
@@ -446,13 +449,18 @@ went into the integrator. On ``lock_pos`` seed 55 (+5x10^-4, 8,389 units) it sto
 preamble bit 80, and tracking then walked the phase 0.13 bit off before it returned at bit 398. With
 ACQ_KI 4 it stands at -5,824 there (``make loop-lock``).
 
-Slips of either sign are at least 64 track-1 bits apart, and no cycle carries two slips. The step pairing
-and the metric spread rely on this. The logic does not enforce the spacing. It depends on the loop
-response and is required only with gains in the usable range given with the LOOP register, clipped
-reader samples included. Above that range the loop
-can slip on consecutive bits (with ACQ_KP and ACQ_KI at 15 it slipped once in about 15 bits on a
-near-full-scale tone), so the bound checker asserts the spacing and the single slip per cycle only for
-usable gains.
+Slips of either sign are at least ``ALS_SLIP_GAP`` (64) track-1 bits apart, and no cycle carries two
+slips. The step pairing and the metric spread rely on this, and the guard count enforces it for every loop
+word, gain, reader sample and read gate. A slip holds off the next wrap for 63 bits, which are normal
+whatever ``tau`` is, and the clamp keeps ``tau`` within -3/8 and 11/8 meanwhile. Outside a guard every bit
+starts with ``tau`` at or above -1/8 and below 9/8, and ``|w| < 1/4``, so the clamp never acts there. A
+slip leaves ``tau`` between -3/8 and 7/8. ``tau`` therefore stays in the range it has without the guard,
+and the sample positions, the interpolator window, the phase bins and the step former meet no new case. A
+normal sample inside a guard can lie anywhere in that range, and its bin is clamped as in the hysteresis
+band. The guard only delays a wrap, and the loop takes out the phase held back at a clamp after the guard
+ends. At the specified offsets slips are about 2,000 bits apart, so the guard acts only where the phase
+turns back across the wrap soon after a slip, or with gains above the usable range (with ACQ_KP and ACQ_KI
+at 15 the loop without the guard slipped once in about 15 bits on a near-full-scale tone).
 
 Acquisition intervals
 ~~~~~~~~~~~~~~~~~~~~~

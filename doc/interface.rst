@@ -312,8 +312,8 @@ write one to set.
 
 LOOP resets to 0x004B294D (ACQ_KP 13, ACQ_KI 4, TRK_KP 9, TRK_KI 2, ACQ_LEN 75) and PREEQ to
 0x00004000 (P0 0, P1 64, P2 0). The usable gains are ACQ_KP up to 13, ACQ_KI up to 5, TRK_KP up to 10
-and TRK_KI up to 10. Larger gains are accepted and run, but the slips of track 2 are then no longer
-kept 64 bits apart, and the output is not specified. The configuration registers must not change during a read or while its
+and TRK_KI up to 10. Larger gains are accepted and run, and the slips keep their spacing of 64
+track-1 bits with every gain, but lock time, phase error and BER are specified only for the usable gains. The configuration registers must not change during a read or while its
 steps drain. Address bits 1:0 are ignored. Perceptron weights and biases read back sign-extended.
 
 GEAR resets to 0x03FF0005 (TRK_KI2 5, GEAR_LEN 1023), because this slow gear cuts the integrator error at
