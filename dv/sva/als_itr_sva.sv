@@ -7,7 +7,9 @@ module als_itr_sva (
     input logic [23:0] itr_r2_o,
     input logic        itr_rd_o,
     input logic        itr_sor_o,
+    input logic        sor_s2,
     input logic        rd_s4,
+    input logic        sor_s4,
     input logic [ 3:0] kind_s4,
     input logic [ 2:0] count_s4,
     input logic [ 3:0] pick_s4,
@@ -19,10 +21,6 @@ module als_itr_sva (
     input logic [ 9:0] gear_q,
     input logic [ 9:0] gear_len,
     input logic        gear_fast,
-    input logic [ 3:0] acq_kp,
-    input logic [ 3:0] acq_ki,
-    input logic [ 3:0] trk_kp,
-    input logic [ 3:0] trk_ki,
     input logic        pre2,
     input logic        read_start,
     input logic [11:0] age_ahead,
@@ -55,6 +53,8 @@ module als_itr_sva (
   localparam int FRAC = 24;
   localparam int ONE = 1 << FRAC;
   localparam int EIGHTH = ONE >> 3;
+  localparam int TAU_LO = -3 * EIGHTH;
+  localparam int TAU_HI = ONE + 3 * EIGHTH - 1;
   localparam int SLIP_GAP = 64;
   localparam int W_MAX = (1 << (FRAC - 2)) - 1;
   localparam int INT_FRAC = 8;
@@ -122,18 +122,11 @@ module als_itr_sva (
     end
   end
 
-  // spacing is specified for the usable gain range only
-  logic gains_usable;
-
-  always_comb begin
-    gains_usable = acq_kp <= 4'd13 && acq_ki <= 4'd5 && trk_kp <= 4'd10 && trk_ki <= 4'd10;
-  end
-
   a_slip_spacing :
-  assert property (slip_now && gains_usable |-> slip_bit - last >= SLIP_GAP);
+  assert property (slip_now |-> slip_bit - last >= SLIP_GAP);
 
   a_one_slip_per_cycle :
-  assert property (itr_rd_o && gains_usable |-> itr_kind_o[1:0] == 2'd0 || itr_kind_o[3:2] == 2'd0);
+  assert property (itr_rd_o |-> itr_kind_o[1:0] == 2'd0 || itr_kind_o[3:2] == 2'd0);
 
   a_kind_code :
   assert property (itr_kind_o[1:0] != 2'd3 && itr_kind_o[3:2] != 2'd3);
@@ -154,12 +147,45 @@ module als_itr_sva (
   a_sor_in_read :
   assert property (itr_sor_o |-> itr_rd_o);
 
-  // hysteresis band and phase bins
+  // bits within the slip gap at the loop's stage, where a wrap is held off
+  int   since_s4;
+  int   base_s4;
+  logic guard_lane[2];
+
+  always_comb begin
+    base_s4 = sor_s4 ? SLIP_GAP : since_s4;
+    guard_lane[0] = base_s4 < SLIP_GAP;
+    guard_lane[1] = kind_s4[1:0] != 2'd0 || base_s4 + 1 < SLIP_GAP;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_s4 <= SLIP_GAP;
+    end else if (rd_s4) begin
+      since_s4 <= kind_s4[3:2] != 2'd0 ? 1 : (kind_s4[1:0] != 2'd0 ? 2 : (base_s4 + 2 > SLIP_GAP ? SLIP_GAP : base_s4 + 2));
+    end else begin
+      since_s4 <= base_s4;
+    end
+  end
+
+  // hysteresis band outside a guard, clamp range inside one, and phase bins
+  a_guard_normal_lane0 :
+  assert property (rd_s4 && guard_lane[0] |-> kind_s4[1:0] == 2'd0);
+
+  a_guard_normal_lane1 :
+  assert property (rd_s4 && guard_lane[1] |-> kind_s4[3:2] == 2'd0);
+
   a_band_lane0 :
-  assert property (normal_lane[0] |-> tau_lane[0] >= -EIGHTH && tau_lane[0] < ONE + EIGHTH);
+  assert property (normal_lane[0] && !guard_lane[0] |-> tau_lane[0] >= -EIGHTH && tau_lane[0] < ONE + EIGHTH);
 
   a_band_lane1 :
-  assert property (normal_lane[1] |-> tau_lane[1] >= -EIGHTH && tau_lane[1] < ONE + EIGHTH);
+  assert property (normal_lane[1] && !guard_lane[1] |-> tau_lane[1] >= -EIGHTH && tau_lane[1] < ONE + EIGHTH);
+
+  a_guard_range_lane0 :
+  assert property (normal_lane[0] && guard_lane[0] |-> tau_lane[0] >= TAU_LO && tau_lane[0] <= TAU_HI);
+
+  a_guard_range_lane1 :
+  assert property (normal_lane[1] && guard_lane[1] |-> tau_lane[1] >= TAU_LO && tau_lane[1] <= TAU_HI);
 
   a_bin :
   assert property (rd_s4 |=> bin_s5 == $past(bin_expect));
@@ -175,6 +201,51 @@ module als_itr_sva (
     w_value   = int'(signed'(w_s2));
     tau_value = int'(signed'(tau_q));
   end
+
+  // every track-2 sample 1 to 1 - w bits after the one before it, w of the earlier sample's cycle
+  int   w_s3;
+  int   w_s4;
+  int   last_pos;
+  int   last_w;
+  logic has_last;
+
+  function automatic logic step_ok(int step, int word);
+    return step >= ONE - (word > 0 ? word : 0) && step <= ONE - (word < 0 ? word : 0);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_s3 <= 0;
+      w_s4 <= 0;
+      last_pos <= 0;
+      last_w <= 0;
+      has_last <= 1'b0;
+    end else begin
+      w_s3 <= sor_s2 ? 0 : w_value;
+      w_s4 <= w_s3;
+      if (rd_s4) begin
+        last_pos <= pos_of(pos_s4, count_s4 == 3'd0 ? 0 : int'(count_s4) - 1) - 2 * ONE;
+        last_w   <= w_s4;
+        has_last <= 1'b1;
+      end else if (sor_s4) begin
+        has_last <= 1'b0;
+      end
+    end
+  end
+
+  logic [2:0] step_good;
+
+  always_comb begin
+    step_good[0] = step_ok(pos_of(pos_s4, 0) - last_pos, last_w);
+    step_good[1] = count_s4 < 3'd2 || step_ok(pos_of(pos_s4, 1) - pos_of(pos_s4, 0), w_s4);
+    step_good[2] = count_s4 < 3'd3 || step_ok(pos_of(pos_s4, 2) - pos_of(pos_s4, 1), w_s4);
+  end
+
+  a_sample_step :
+  assert property (rd_s4 |-> step_good[1] && step_good[2]);
+
+  a_sample_step_cycle :
+  assert property (rd_s4 && !sor_s4 && has_last |-> step_good[0]);
 
   a_word_range :
   assert property (w_value >= -W_MAX && w_value <= W_MAX);
@@ -203,7 +274,7 @@ module als_itr_sva (
   assert property ($stable(gear_len) && gear_q <= gear_len |=> gear_q <= gear_len);
 
   a_phase_range :
-  assert property (tau_value >= -3 * EIGHTH && tau_value < ONE + 3 * EIGHTH);
+  assert property (tau_value >= TAU_LO && tau_value <= TAU_HI);
 
   // acquisition intervals, counted up from each framing start
   int since_start;
@@ -315,6 +386,9 @@ module als_itr_sva (
   c_slip1 :
   cover property (itr_rd_o && (itr_kind_o[1:0] == 2'd2 || itr_kind_o[3:2] == 2'd2));
 
+  c_guard_hold :
+  cover property (normal_lane[0] && guard_lane[0] && (tau_lane[0] < -EIGHTH || tau_lane[0] >= ONE + EIGHTH));
+
   c_integrator_limit :
   cover property (int'(signed'(int_q)) == INT_LIMIT || int'(signed'(int_q)) == -INT_LIMIT);
 
@@ -335,7 +409,9 @@ bind als_itr als_itr_sva u_als_itr_sva (
     .itr_r2_o     (itr_r2_o),
     .itr_rd_o     (itr_rd_o),
     .itr_sor_o    (itr_sor_o),
+    .sor_s2       (eq_xsor_i),
     .rd_s4        (rd_s4),
+    .sor_s4       (sor_pipe[1]),
     .kind_s4      (kind_s4),
     .count_s4     (count_s4),
     .pick_s4      (pick_s4),
@@ -347,10 +423,6 @@ bind als_itr als_itr_sva u_als_itr_sva (
     .gear_q       (u_loop.gear_q),
     .gear_len     (csr_gear_len_i),
     .gear_fast    (u_loop.gear_fast),
-    .acq_kp       (csr_acq_kp_i),
-    .acq_ki       (csr_acq_ki_i),
-    .trk_kp       (csr_trk_kp_i),
-    .trk_ki       (csr_trk_ki_i),
     .pre2         (u_loop.pre_q),
     .read_start   (u_loop.read_start),
     .age_ahead    (u_loop.age_ahead),
