@@ -102,7 +102,8 @@ module als_itr_nco (
     end
   end
 
-  // slip decisions, compared in parallel against every threshold
+  // Slip decisions, compared in parallel against every threshold. The guard count holds off every wrap
+  // for 63 bits after a slip, and tau is clamped to its range meanwhile instead.
   reg         [ALS_TAU_W-1:0] tau_q;
   reg         [  GUARD_W-1:0] guard_q;
   wire signed [       XW-1:0] tau = {{(XW - ALS_TAU_W) {tau_q[ALS_TAU_W-1]}}, tau_q};
