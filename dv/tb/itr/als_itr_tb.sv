@@ -98,41 +98,41 @@ module als_itr_tb;
   logic        itr_lock;
 
   als_itr u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .eq_x1_i        (eq_x1),
-      .eq_x2_i        (eq_x2),
-      .eq_xrd_i       (eq_xrd),
-      .eq_xsor_i      (eq_xsor),
-      .eq_xbank_i     (eq_xbank),
-      .csr_acq_kp_i   (acq_kp),
-      .csr_acq_ki_i   (acq_ki),
-      .csr_trk_kp_i   (trk_kp),
-      .csr_trk_ki_i   (trk_ki),
-      .csr_trk_ki2_i  (trk_ki2),
-      .csr_gear_len_i (gear_len),
-      .csr_acq_len_i  (acq_len),
-      .csr_preeq_i    (preeq),
-      .csr_lock_thr_i (lock_thr),
-      .csr_lock_down_i(lock_down),
-      .csr_lock_on_i  (lock_on),
-      .csr_lock_off_i (lock_off),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .eq_x1_i         (eq_x1),
+      .eq_x2_i         (eq_x2),
+      .eq_xrd_i        (eq_xrd),
+      .eq_xsor_i       (eq_xsor),
+      .eq_xbank_i      (eq_xbank),
+      .csr_acq_kp_i    (acq_kp),
+      .csr_acq_ki_i    (acq_ki),
+      .csr_trk_kp_i    (trk_kp),
+      .csr_trk_ki_i    (trk_ki),
+      .csr_trk_ki2_i   (trk_ki2),
+      .csr_gear_len_i  (gear_len),
+      .csr_acq_len_i   (acq_len),
+      .csr_preeq_i     (preeq),
+      .csr_lock_thr_i  (lock_thr),
+      .csr_lock_down_i (lock_down),
+      .csr_lock_on_i   (lock_on),
+      .csr_lock_off_i  (lock_off),
       .csr_tone_en_i   (tone[0]),
       .csr_tone_xacq_i (tone[2]),
       .csr_tone_thr_i  (tone[13:8]),
       .csr_tone_len_i  (tone[20:16]),
       .csr_tone_cross_i(tone[27:24]),
-      .frm_ted_vld_i  (ted_vld),
-      .frm_ted_i      (ted),
-      .frm_pre2_i     (pre2),
-      .itr_kind_o     (itr_kind),
-      .itr_bin_o      (itr_bin),
-      .itr_r1_o       (itr_r1),
-      .itr_r2_o       (itr_r2),
-      .itr_rd_o       (itr_rd),
-      .itr_sor_o      (itr_sor),
-      .itr_bank_o     (itr_bank),
-      .itr_lock_o     (itr_lock)
+      .frm_ted_vld_i   (ted_vld),
+      .frm_ted_i       (ted),
+      .frm_pre2_i      (pre2),
+      .itr_kind_o      (itr_kind),
+      .itr_bin_o       (itr_bin),
+      .itr_r1_o        (itr_r1),
+      .itr_r2_o        (itr_r2),
+      .itr_rd_o        (itr_rd),
+      .itr_sor_o       (itr_sor),
+      .itr_bank_o      (itr_bank),
+      .itr_lock_o      (itr_lock)
   );
 
   initial clk = 1'b0;
@@ -548,8 +548,8 @@ module als_itr_tb;
     $display(
         "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d tone=%h kick_cycles=%0d word_peak=%0d word_clamped=%0d tau=%0.3f..%0.3f errors=%0d",
         total_errors == errors_before ? "PASS" : "FAIL", tc.name, n, reads, samples, slip2, slip1,
-        locks, tc.tone, kicks, word_peak, word_clamped, real'(tau_low) / 16777216.0, real'(tau_high) / 16777216.0,
-        total_errors - errors_before);
+        locks, tc.tone, kicks, word_peak, word_clamped, real'(tau_low) / 16777216.0,
+        real'(tau_high) / 16777216.0, total_errors - errors_before);
   endtask
 
   function automatic case_t base_case(string name, int seed);
@@ -715,6 +715,22 @@ module als_itr_tb;
       tc.read_min = 500;
       tc.read_max = 2500;
       tc.want_lock = 1;
+      tc.tone_random = 0;
+      tc.tone = TONE_RESET & ~32'h1;
+      if (selected(tc, only)) run_case(tc);
+
+      // the same with the tone estimate on, where starts land between the block and the kick
+      tc = base_case("lock_rule_tone", seed + 16);
+      tc.ted = TED_RANDOM;
+      tc.ted_span = 56;
+      tc.acq_len = 30;
+      tc.pre_per_mille = 6;
+      tc.lock = 32'h1428_0630;
+      tc.read_min = 500;
+      tc.read_max = 2500;
+      tc.want_lock = 1;
+      tc.tone_random = 0;
+      tc.alone = 1;
       if (selected(tc, only)) run_case(tc);
 
       // short reads with errors in flight across the read boundaries
@@ -783,6 +799,7 @@ module als_itr_tb;
       tc.tone_random = 0;
       tc.tone = 32'h0410_0105;
       tc.want_kick = 1;
+      tc.alone = 1;
       if (selected(tc, only)) run_case(tc);
 
       // weak and strong tones with random TONE fields

@@ -21,7 +21,7 @@ $(ITR_BIN): $(ITR_TB_SRC) $(ITR_BUILD)/libals_itr_model.a rtl/itr/itr.f dv/sva/a
 	$(VERILATOR) $(ITR_VFLAGS) -Mdir $(ITR_BUILD)/obj -f rtl/itr/itr.f dv/sva/als_itr_sva.sv $(ITR_TB_SRC) \
 	  $(abspath $(ITR_BUILD)/libals_itr_model.a) -o Vals_itr_tb
 
-ITR_ALONE := acq_max_gain
+ITR_ALONE := acq_max_gain tone_restart lock_rule_tone
 
 # random initial state of every flop, fixed seed; the cases that run alone may be known failures
 test-itr: $(ITR_BIN)
