@@ -175,6 +175,11 @@ of a read only.
 - The twin has no preamble tone estimate and no crosstalk-free acquisition error (TONE), so on reads that
   start near half a bit it keeps the slow pull-in that the fixed-point loop no longer has at the TONE
   reset value.
+- A framing start from 5 to 14 cycles after the last cycle of a tone block whose estimate makes a kick
+  leaves the kick in the RTL, while the reference model cancels the shares of the kick from the start's
+  cycle on. The start reaches the loop in stage 9 of its own cycle, after the loop words of the kick were
+  formed, so only a start up to 4 cycles after the block cancels the kick in the RTL. The itr cases
+  `tone_restart` and `lock_rule_tone` show the difference.
 - Known data: a count of 15 first beats to discard holds until the read ends. No test reaches that limit,
   which only the framing checker's assertions cover. The testbench's known-data driver drops its beats
   only at the gate fall of a planned read, not after the forced-gate bursts of `sat_counts` and
