@@ -33,6 +33,7 @@ module als_itr_ted (
   integer j;
   integer k;
   integer n;
+  integer m;
 
   // acquisition samples, crosstalk-free with XACQ
   // The rounded sample takes one short adder after q, so that stage 9 starts the pre-equalizer at a flop.
@@ -68,8 +69,8 @@ module als_itr_ted (
       count_s9 <= 2'd0;
       sor_s9   <= 1'b0;
     end else begin
-      for (n = 0; n < LANES; n = n + 1) begin
-        a_s9[n*RW+:RW] <= a_next[n];
+      for (m = 0; m < LANES; m = m + 1) begin
+        a_s9[m*RW+:RW] <= a_next[m];
       end
       count_s9 <= itr_count_s8_i;
       sor_s9   <= itr_sor_s8_i;
