@@ -37,6 +37,7 @@ module als_itr_sva (
     input logic [ 6:0] kick_est_next,
     input logic [ 5:0] kick_est,
     input logic        kick_level,
+    input logic        kick_valid,
     input logic [ 5:0] tone_thr,
     input logic [25:0] prop_s1,
     input logic [25:0] intg_s1,
@@ -368,6 +369,9 @@ module als_itr_sva (
   c_kick :
   cover property (kick_apply);
 
+  c_level_gate :
+  cover property (kick_valid && !kick_level);
+
   c_kick_cancel :
   cover property (kick_cancel);
 
@@ -439,6 +443,7 @@ bind als_itr als_itr_sva u_als_itr_sva (
     .kick_est_next(u_tone.est),
     .kick_est     (u_tone.itr_kick_est_s13_o),
     .kick_level   (u_tone.level_s12),
+    .kick_valid   (u_tone.valid_s12),
     .tone_thr     (csr_tone_thr_i),
     .prop_s1      (u_loop.prop_s1),
     .intg_s1      (u_loop.intg_s1),
