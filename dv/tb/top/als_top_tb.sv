@@ -61,8 +61,8 @@ module als_top_tb;
   // the phase, and the failure gives the distance of the nearest slip. The cross terms push the tracking
   // error past the default lock threshold every few hundred cycles, so the threshold is raised to keep the
   // lock status at the sync marks unambiguous.
-  localparam real SLIP_PHASE_POS = 0.2891;
-  localparam real SLIP_PHASE_NEG = 0.4189;
+  localparam real SLIP_PHASE_POS = 0.5726;
+  localparam real SLIP_PHASE_NEG = 0.7303;
   localparam string XTALK_BANK = "dv/tests/cases/bank_xtalk.txt";
   localparam longint SLIPS_MIN = 20;
   localparam int XTALK_LOCK_THR = 160;
