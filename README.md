@@ -106,7 +106,7 @@ bits with the written ones.
 | fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 589/600 (-1.8%), 326/348 (-6.3%), 240/243 (-1.2%); track 2: 1,174/1,118 (+5.0%), 720/683 (+5.4%), 501/528 (-5.1%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` |
 | noise predictor | 19 of 19 own tests, 21 cycles from the window move to the output | `make test-nnp` |
 | detector pass | 12 of 12 own tests, 186 or 187 cycles from step in to LLR out at full arrival, by the window start rule of the architecture manual | `make test-det` |
-| timing loop | 324,000 intake cycles, 0 mismatches with the model, and `acq_max_gain` alone (gains above the usable range), 0 mismatches | `make test-itr` |
+| timing loop | 372,000 intake cycles with TONE drawn per case (reset value, EN 0, LEN 0 and random fields), 0 mismatches with the model, and `acq_max_gain` alone (gains above the usable range), 0 mismatches; `tone_restart` and `lock_rule_tone` alone differ from the model (known issues) | `make test-itr` |
 | reference model self-test | 1,693 checks, 0 failures | `make test-model` |
 | formal proofs at reduced sizes | alignment FIFO, step FIFO, output stream, bank ownership, LMS window bank and LMS coefficient bank proved unbounded (abc pdr, k-induction), LMS updates of both banks reached (cover, depth 60), 7 of 7 (`doc/formal.rst`) | `make formal` |
 | coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,320 of 1,334 (99.0%), branches 862 of 868 (99.3%), against 90%; 59 of 61 cover points hit, 2 listed as known misses | `make coverage` |
