@@ -9,6 +9,7 @@ module als_itr_tb;
   localparam int PRE_END_GUARD = 8;
   localparam int unsigned LOCK_RESET = 32'h0C28_0330;
   localparam int unsigned GEAR_RESET = 32'h03FF_0005;
+  localparam int unsigned TONE_RESET = 32'h0410_0805;
   localparam int ERROR_PRINT_LIMIT = 30;
   localparam real PI = 3.14159265358979;
   localparam int W_MAX = (1 << 22) - 1;
@@ -58,6 +59,9 @@ module als_itr_tb;
     int          want_lock;
     real         phase_step;
     int          want_clamp;
+    int unsigned tone;
+    int          tone_random;
+    int          want_kick;
     int          alone;
   } case_t;
 
@@ -80,6 +84,7 @@ module als_itr_tb;
   logic [ 3:0] lock_down;
   logic [ 5:0] lock_on;
   logic [ 5:0] lock_off;
+  logic [31:0] tone;
   logic        pre2;
   logic        ted_vld;
   logic [10:0] ted;
@@ -93,36 +98,41 @@ module als_itr_tb;
   logic        itr_lock;
 
   als_itr u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .eq_x1_i        (eq_x1),
-      .eq_x2_i        (eq_x2),
-      .eq_xrd_i       (eq_xrd),
-      .eq_xsor_i      (eq_xsor),
-      .eq_xbank_i     (eq_xbank),
-      .csr_acq_kp_i   (acq_kp),
-      .csr_acq_ki_i   (acq_ki),
-      .csr_trk_kp_i   (trk_kp),
-      .csr_trk_ki_i   (trk_ki),
-      .csr_trk_ki2_i  (trk_ki2),
-      .csr_gear_len_i (gear_len),
-      .csr_acq_len_i  (acq_len),
-      .csr_preeq_i    (preeq),
-      .csr_lock_thr_i (lock_thr),
-      .csr_lock_down_i(lock_down),
-      .csr_lock_on_i  (lock_on),
-      .csr_lock_off_i (lock_off),
-      .frm_ted_vld_i  (ted_vld),
-      .frm_ted_i      (ted),
-      .frm_pre2_i     (pre2),
-      .itr_kind_o     (itr_kind),
-      .itr_bin_o      (itr_bin),
-      .itr_r1_o       (itr_r1),
-      .itr_r2_o       (itr_r2),
-      .itr_rd_o       (itr_rd),
-      .itr_sor_o      (itr_sor),
-      .itr_bank_o     (itr_bank),
-      .itr_lock_o     (itr_lock)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .eq_x1_i         (eq_x1),
+      .eq_x2_i         (eq_x2),
+      .eq_xrd_i        (eq_xrd),
+      .eq_xsor_i       (eq_xsor),
+      .eq_xbank_i      (eq_xbank),
+      .csr_acq_kp_i    (acq_kp),
+      .csr_acq_ki_i    (acq_ki),
+      .csr_trk_kp_i    (trk_kp),
+      .csr_trk_ki_i    (trk_ki),
+      .csr_trk_ki2_i   (trk_ki2),
+      .csr_gear_len_i  (gear_len),
+      .csr_acq_len_i   (acq_len),
+      .csr_preeq_i     (preeq),
+      .csr_lock_thr_i  (lock_thr),
+      .csr_lock_down_i (lock_down),
+      .csr_lock_on_i   (lock_on),
+      .csr_lock_off_i  (lock_off),
+      .csr_tone_en_i   (tone[0]),
+      .csr_tone_xacq_i (tone[2]),
+      .csr_tone_thr_i  (tone[13:8]),
+      .csr_tone_len_i  (tone[20:16]),
+      .csr_tone_cross_i(tone[27:24]),
+      .frm_ted_vld_i   (ted_vld),
+      .frm_ted_i       (ted),
+      .frm_pre2_i      (pre2),
+      .itr_kind_o      (itr_kind),
+      .itr_bin_o       (itr_bin),
+      .itr_r1_o        (itr_r1),
+      .itr_r2_o        (itr_r2),
+      .itr_rd_o        (itr_rd),
+      .itr_sor_o       (itr_sor),
+      .itr_bank_o      (itr_bank),
+      .itr_lock_o      (itr_lock)
   );
 
   initial clk = 1'b0;
@@ -187,6 +197,25 @@ module als_itr_tb;
 
   function automatic int wrap_sample(int value);
     return value & 127;
+  endfunction
+
+  // TONE of a case, from its own generator so that the stimulus stays that of the seed
+  function automatic int unsigned tone_pick(int seed);
+    longint unsigned state = longint'(seed) * 64'd2862933555777941757 + 64'd3037000493;
+    int unsigned draw[6];
+    int thr_set[9] = '{0, 1, 8, 11, 17, 21, 37, 38, 63};
+    for (int i = 0; i < 6; i++) begin
+      state   = state * 64'd6364136223846793005 + 64'd1442695040888963407;
+      draw[i] = int'(state >> 33);
+    end
+    case (draw[0] % 8)
+      0, 1, 2: return TONE_RESET;
+      3: return TONE_RESET & ~32'h1 ^ ((draw[1] & 1) << 2);
+      4: return TONE_RESET & ~32'h001F_0000;
+      default:
+      return 32'h1 | ((draw[1] & 1) << 2) | (thr_set[draw[2] % 9] << 8) | ((draw[3] % 32) << 16) |
+          ((draw[4] % 16) << 24);
+    endcase
   endfunction
 
   // read gate pattern, samples and expected values from the model
@@ -290,6 +319,7 @@ module als_itr_tb;
     als_mdl_itr_config(model, tc.acq_kp, tc.acq_ki, tc.trk_kp, tc.trk_ki, tc.acq_len, tc.preeq,
                        tc.lock);
     als_mdl_itr_gear(model, GEAR_RESET);
+    als_mdl_itr_tone(model, tc.tone);
     true_phase = 0.5;
     pulse_sign = -1;
     word_clamped = 0;
@@ -376,8 +406,10 @@ module als_itr_tb;
     int locks = 0;
     int samples = 0;
     int reads = 0;
+    int kicks = 0;
     int last_checked;
 
+    if (tc.tone_random != 0) tc.tone = tone_pick(tc.seed);
     build_case(tc);
 
     acq_kp    = 4'(tc.acq_kp);
@@ -392,6 +424,7 @@ module als_itr_tb;
     lock_down = tc.lock[11:8];
     lock_on   = tc.lock[21:16];
     lock_off  = tc.lock[29:24];
+    tone      = tc.tone;
     pre2      = 1'b0;
     eq_x1     = '0;
     eq_x2     = '0;
@@ -496,6 +529,7 @@ module als_itr_tb;
       end
       c = t - PRE_LAT;
       pre2 = c >= 0 && c < n && s_pre[c] != 0;
+      if (u_dut.u_loop.kick_apply) kicks++;
       @(negedge clk);
     end
     rst_n = 1'b1;
@@ -503,6 +537,7 @@ module als_itr_tb;
     if (tc.want_slip2 != 0 && slip2 == 0) fail($sformatf("%s saw no track-2 slip", tc.name));
     if (tc.want_slip1 != 0 && slip1 == 0) fail($sformatf("%s saw no track-1 slip", tc.name));
     if (tc.want_lock != 0 && locks == 0) fail($sformatf("%s never locked", tc.name));
+    if (tc.want_kick != 0 && kicks == 0) fail($sformatf("%s made no tone kick", tc.name));
     if (tc.want_clamp != 0 && word_clamped == 0)
       fail($sformatf("%s never drove the loop word to its limit", tc.name));
     total_cycles += n;
@@ -511,10 +546,10 @@ module als_itr_tb;
     total_slip1 += slip1;
     total_reads += reads;
     $display(
-        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d word_peak=%0d word_clamped=%0d tau=%0.3f..%0.3f errors=%0d",
+        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d tone=%h kick_cycles=%0d word_peak=%0d word_clamped=%0d tau=%0.3f..%0.3f errors=%0d",
         total_errors == errors_before ? "PASS" : "FAIL", tc.name, n, reads, samples, slip2, slip1,
-        locks, word_peak, word_clamped, real'(tau_low) / 16777216.0, real'(tau_high) / 16777216.0,
-        total_errors - errors_before);
+        locks, tc.tone, kicks, word_peak, word_clamped, real'(tau_low) / 16777216.0,
+        real'(tau_high) / 16777216.0, total_errors - errors_before);
   endtask
 
   function automatic case_t base_case(string name, int seed);
@@ -547,6 +582,9 @@ module als_itr_tb;
     tc.want_lock = 0;
     tc.phase_step = 0.0;
     tc.want_clamp = 0;
+    tc.tone = TONE_RESET;
+    tc.tone_random = 1;
+    tc.want_kick = 0;
     tc.alone = 0;
     return tc;
   endfunction
@@ -677,6 +715,22 @@ module als_itr_tb;
       tc.read_min = 500;
       tc.read_max = 2500;
       tc.want_lock = 1;
+      tc.tone_random = 0;
+      tc.tone = TONE_RESET & ~32'h1;
+      if (selected(tc, only)) run_case(tc);
+
+      // the same with the tone estimate on, where starts land between the block and the kick
+      tc = base_case("lock_rule_tone", seed + 16);
+      tc.ted = TED_RANDOM;
+      tc.ted_span = 56;
+      tc.acq_len = 30;
+      tc.pre_per_mille = 6;
+      tc.lock = 32'h1428_0630;
+      tc.read_min = 500;
+      tc.read_max = 2500;
+      tc.want_lock = 1;
+      tc.tone_random = 0;
+      tc.alone = 1;
       if (selected(tc, only)) run_case(tc);
 
       // short reads with errors in flight across the read boundaries
@@ -717,6 +771,47 @@ module als_itr_tb;
       tc.read_max = 1200;
       tc.want_slip2 = 1;
       tc.want_slip1 = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // preamble tone at a half-bit step every read start, at the reset TONE
+      tc = base_case("tone_kick", seed + 17);
+      tc.samples = SRC_SINE;
+      tc.offset = 5.0e-4;
+      tc.acq_len = 75;
+      tc.phase_step = 0.5;
+      tc.read_min = 150;
+      tc.read_max = 400;
+      tc.tone_random = 0;
+      tc.want_kick = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // framing starts close together, across blocks, estimates and kicks
+      tc = base_case("tone_restart", seed + 18);
+      tc.samples = SRC_SINE;
+      tc.offset = -1.0e-3;
+      tc.acq_len = 60;
+      tc.phase_step = 0.375;
+      tc.ted = TED_RANDOM;
+      tc.ted_span = 30;
+      tc.pre_per_mille = 40;
+      tc.read_min = 200;
+      tc.read_max = 700;
+      tc.tone_random = 0;
+      tc.tone = 32'h0410_0105;
+      tc.want_kick = 1;
+      tc.alone = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // weak and strong tones with random TONE fields
+      tc = base_case("tone_fields", seed + 19);
+      tc.samples = SRC_SINE;
+      tc.amplitude = (round % 2) != 0 ? 3.0 : 55.0;
+      tc.offset = 2.0e-4;
+      tc.acq_len = 50;
+      tc.phase_step = 0.25;
+      tc.pre_per_mille = 5;
+      tc.read_min = 100;
+      tc.read_max = 500;
       if (selected(tc, only)) run_case(tc);
 
       // Largest acquisition gains, track 2 stepped by half a bit at every read start. It runs alone,
