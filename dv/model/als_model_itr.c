@@ -178,8 +178,9 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     p = ea * ((int64_t)1 << cfg->acq_kp) + et * ((int64_t)1 << cfg->trk_kp);
     w = als_asr(l->integ, I_FRAC) + p;
 
-    /* a later start cancels the kick from its own cycle on */
-    if (c >= l->kick_at && c < l->kick_at + ALS_KICK_CYCLES && loop_acq_latest(l, c) == l->kick_start)
+    /* only a start up to b + 4 cancels the kick, because a later one is known after its words are formed */
+    if (c >= l->kick_at && c < l->kick_at + ALS_KICK_CYCLES &&
+        loop_acq_latest(l, l->kick_at - ALS_TONE_DLY + 4) == l->kick_start)
         w += l->kick;
     w = w > W_MAX ? W_MAX : (w < -W_MAX ? -W_MAX : w);
     l->word = w;

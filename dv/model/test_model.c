@@ -2480,26 +2480,31 @@ static void tone_test(void)
              (long)level, bad);
     check(level < ALS_TONE_LEVEL && (e >= 8 || e <= -8) && bad == 0, what);
 
-    /* a start at b + 5 cancels the pending kick and begins a new block */
-    restart[0] = 14;
+    /* a start at b + 4 cancels the pending kick and begins a new block */
+    restart[0] = 13;
     tone_run(on, 0, 0.9, restart, 1, -1, 0, &kick);
-    e = tone_block(&kick, 0, 20, 35, 4, &level);
+    e = tone_block(&kick, 0, 19, 34, 4, &level);
     bad = 0;
-    for (c = 0; c < 60; c++) {
-        int64_t expected = (c == 48 || c == 49) ? ((int64_t)(-e) << 16) : 0;
+    for (c = 0; c < 59; c++) {
+        int64_t expected = (c == 47 || c == 48) ? ((int64_t)(-e) << 16) : 0;
         if (kick.word[c] != expected)
             bad++;
     }
-    snprintf(what, sizeof(what), "tone: a start at b + 5 cancels the kick, the new block kicks %d in b' + 13 and "
+    snprintf(what, sizeof(what), "tone: a start at b + 4 cancels the kick, the new block kicks %d in b' + 13 and "
              "b' + 14, %d words wrong", -e, bad);
     check(bad == 0 && e != 0 && level >= ALS_TONE_LEVEL, what);
 
-    /* a start at b + 14 keeps the share already applied and cancels the second */
+    /* a start at b + 5 or later is known only after the kick words are formed, so both shares stay */
+    restart[0] = 14;
+    tone_run(on, 0, 0.9, restart, 1, -1, 0, &kick);
+    e = tone_block(&kick, 0, 0, 15, 4, &level);
+    check(e != 0 && kick.word[28] == ((int64_t)(-e) << 16) && kick.word[29] == ((int64_t)(-e) << 16),
+          "tone: a start at b + 5 leaves both shares of the kick");
     restart[0] = 23;
     tone_run(on, 0, 0.9, restart, 1, -1, 0, &kick);
     e = tone_block(&kick, 0, 0, 15, 4, &level);
-    check(kick.word[28] == ((int64_t)(-e) << 16) && kick.word[29] == 0, "tone: a start at b + 14 cancels the kick "
-          "from its own cycle on");
+    check(e != 0 && kick.word[28] == ((int64_t)(-e) << 16) && kick.word[29] == ((int64_t)(-e) << 16),
+          "tone: a start at b + 14 leaves both shares of the kick");
 
     /* a read start cancels the kick of the read before, ended at b + 2 and at b + 12 */
     for (c = 18; c <= 28; c += 10) {
