@@ -62,7 +62,6 @@ localparam integer ALS_LOOP_INT_W = 24;
 localparam integer ALS_LOOP_INT_MAX = (1 << (ALS_LOOP_INT_W - 1)) - (1 << ALS_LOOP_INT_FRAC);
 localparam integer ALS_LOOP_KI_W = 5;
 localparam integer ALS_LOOP_GEAR_W = 10;
-localparam integer ALS_SLIP_GAP = 64;
 
 // preamble tone estimate
 localparam integer ALS_TONE_THR_W = 6;
