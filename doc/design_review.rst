@@ -11,8 +11,9 @@ found F1. A later code review gave C11, and later changes to the architecture we
 way, which gave the D rows: D1 and D2 for the known-data count, D3 and D4 for the due rule of the
 output, D5 to D7 for reacquisition and the lock count (K1, K2), and D8 to D10 for the cross-track
 part of the track-2 early decisions (X1), whose lock runs gave X2 and X3, W1 and W2 for the
-warm-ups that start from the early decisions, G1 for the slip guard of the timing loop, and I1 to I3
-for the integrator with fraction bits and two tracking gears. Each row gives the failing case, its
+warm-ups that start from the early decisions, G1 for the slip guard of the timing loop, I1 to I3
+for the integrator with fraction bits and two tracking gears, and T1 to T11 for the preamble tone
+estimate. Each row gives the failing case, its
 severity, the fix now in the architecture manual, and the test or run that covers it. A test named here as
 planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
@@ -488,10 +489,13 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        assertion stops the run. The same excursion near the wrap is the likely cause,
        but it was not analysed.
      - serious
-     - open. LOCK_DOWN 2 removes every fall in those 24 reads of the model, with the same lock times, but
-       it only hides the phase excursion and was not tried on the RTL. A gentler interval on a locked loop
-       must still pull in the half-bit step of ``reacq_pos`` and ``reacq_neg``.
-     - ``make loop-lock``, ``read_at_limit`` in ``make test-slip``
+     - The cause is the track-1 preamble, a tone of the same frequency, which reaches reader 2 through the
+       cross-track response and moves the lock point of the acquisition error by up to about 0.2 bit. The
+       acquisition error now takes reader 2 less the track-1 part seen through reader 1 (XACQ of TONE),
+       and each interval starts with the preamble tone estimate (rows T1 to T11).
+     - ``make lock`` (seeds 61, 77 and 79 in the later-sector reads, no fall of T2_LOCK in 54 reads),
+       ``make loop-lock`` (no fall in 24 model reads); the slip spacing of ``read_at_limit`` is now kept
+       by the slip guard (G1)
    * - D3
      - A truncated read at +5x10^-4 whose last five track-1 bits hold a track-2 slip ends with a tail slip2
        step carrying track 2's last received bit. The interface stamped a slip bit with the next track-1
@@ -558,7 +562,72 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        acquisition errors and tracking errors of cycles before it fell due in the same cycles.
      - minor
      - A cycle that applies an acquisition error drops any tracking error due in it, and only applied
-       tracking errors count toward GEAR_LEN and the lock count. The gear count clears with every
-       applied acquisition error. The model restarts it at the first tracking cycle instead, which
-       differs for ACQ_LEN below 10 (listed in the README).
+       tracking errors count toward GEAR_LEN and the lock count. The RTL clears the gear count in every
+       acquisition cycle and the model restarts it at an interval's end. The two differ only where
+       tracking errors of cycles before an interval shorter than 10 cycles fall due inside it
+       (listed in the README).
      - ``make test-itr`` (ACQ_LEN 10 and above only)
+   * - T1
+     - A tone block of LEN 0 was still formed, and its empty sums gave the largest estimate, so every
+       interval kicked a locked loop by 37/64 bit. Constant reader samples gave the same.
+     - serious
+     - LEN 0 gives no estimate and no hold, and a kick needs ``max(|U|, |V|) >= 2048`` besides
+       ``|e| >= THR``.
+     - ``make test-model`` (LEN 0, constant samples), ``tone_fields`` in ``make test-itr``
+   * - T2
+     - TONE reset to the estimate off, which leaves the hang-up at half a bit (608 bits in the model
+       against 400) and the falls of X3 at the reset values.
+     - serious
+     - TONE resets to 0x04100805 (EN, XACQ, THR 8, LEN 16, CROSS 4).
+     - ``make lock``, ``make loop-lock``, ``make loop-hangup``
+   * - T3
+     - The kick goes through the loop word, which the NCO adds once per emitted sample, so a slip inside
+       the four kick bits adds or drops one share.
+     - minor
+     - Kept. The manual states that a kick across the wrap moves ``tau`` by three to five shares, and
+       the acquisition error after the hold takes out the rest.
+     - ``make loop-hangup`` (lock from 0.375 to 0.625 bit)
+   * - T4
+     - A kick already due landed inside the block of a restarted interval and moved the new estimate.
+     - minor
+     - A start cancels a block that has not ended and an estimate in progress. It cancels the kick only
+       up to ``b + 4``, because the loop learns of a start in stage 9 of its cycle, after the words of
+       later kick cycles are formed.
+     - ``make test-model``, ``tone_restart`` in ``make test-itr`` (differs from the model in one
+       corner, known issues)
+   * - T5
+     - The hold did not say which errors it covers across a restart, so RTL and model could hold
+       different cycles.
+     - minor
+     - The hold follows the intake cycle of each error: the errors of cycles ``s`` to ``b + 14`` are
+       neither applied nor counted.
+     - ``make test-itr`` (hold and kick assertions of the timing-loop checker)
+   * - T6
+     - A read end or a reset during a block or a hold was not covered.
+     - minor
+     - A read start cancels every block, hold and kick, a kick is applied only in the read of its block,
+       and reset clears the sums, the hold and the kick.
+     - ``make test-model`` (read ends at ``b + 2`` and ``b + 12``), ``make test-itr``
+   * - T7
+     - The half-bit kick mode kicked small errors past zero with the default THR.
+     - minor
+     - The mode was dropped. EN alone turns the estimate on.
+     - none needed
+   * - T8, T9
+     - The stage plan left the estimate one stage late, and XACQ put the crosstalk-free sample in series
+       with the pre-equalizer.
+     - minor
+     - The fold is taken from the sign of ``C S`` without an adder, two vectoring steps per stage, and
+       the kick word is registered. The pre-equalizer moved one stage, and the acquisition error keeps
+       its delay of 10.
+     - ``tone_kick`` in ``make test-itr`` (kick words against the model), ``make synth SYNTH_TOP=als_itr``
+   * - T10
+     - The twin has no tone estimate.
+     - minor
+     - Open, listed in the README.
+     - none
+   * - T11
+     - The kick and the values of ``e`` were not written exactly.
+     - minor
+     - ``w = clamp((I >>> 8) + P + Kq)``, ``Kq = (-e) << 16``, and ``e`` takes 16 odd values up to 37.
+     - ``make test-model`` (angle against a separate implementation on 200,000 vectors)

@@ -42,9 +42,11 @@ a random phase, ``lock_phase_pos`` and ``lock_phase_neg``, the same read from a 
 tau = 1/2, and the plusarg ``+start_error`` of the set-phase reads places the channel's track-2 phase so
 that the loop's phase error at the read's first bit has the given value. The list runs the errors 0,
 0.125, 0.25, 0.375, 0.4375, 0.5, 0.5625, 0.625, 0.75 and 0.875 bit on seed 51 at +5x10^-4 and on seed 71
-at -5x10^-4, and 0.5 bit also on seed 75 at -5x10^-4, where the model takes 484 bits to lock from that
-error. A read that starts with another error fails. The later-sector reads include seed 61 at
-+5x10^-4 and seeds 77 and 79 at -5x10^-4, on which the model shows T2_LOCK falling in a later preamble.
+at -5x10^-4, and 0.5 bit also on seed 75 at -5x10^-4, where the model without the preamble tone
+estimate took 484 bits to lock from that error. A read that starts with another error fails. The
+later-sector reads include seed 61 at +5x10^-4 and seeds 77 and 79 at -5x10^-4, on which the model
+without the tone estimate and the crosstalk-free acquisition error showed T2_LOCK falling in a later
+preamble.
 
 Every read checks that the loop phase register equals the model's phase at the best lag on at least 95%
 of its cycles. It reports the lock time of the first sector from the read's start (the first bit from

@@ -31,7 +31,7 @@ header `sw/als_regs.h`.
 | unit | contents |
 |---|---|
 | als_eq | intake with saturation counts, four 12-tap FIRs with 10-bit coefficients in two banks, LMS every fourth cycle with a delay of 16 cycles and two main taps of F11 and F22 held, track-1 Mueller-Muller timing error |
-| als_itr | cubic Farrow interpolators on both readers, one to three track-2 samples per cycle, second-order loop with acquisition (delay 10) and tracking (delay 16) gain sets, an acquisition interval on every track-2 preamble, integrator held within 2^-9 bit per bit, 16 phase bins, slips with wrap hysteresis, lock count with lock and loss thresholds |
+| als_itr | cubic Farrow interpolators on both readers, one to three track-2 samples per cycle, second-order loop with acquisition (delay 10) and tracking (delay 16) gain sets, an acquisition interval on every track-2 preamble, a preamble tone estimate that kicks the phase at the start of each interval and a crosstalk-free acquisition error (TONE), integrator with 8 fraction bits held within 2^-9 bit per bit and a fast and a slow tracking gear (GEAR), 16 phase bins, slips with wrap hysteresis and a 64-bit guard after every slip, lock count with lock and loss thresholds |
 | als_frm | one-tap DFE decisions, with the cross-track part estimated from the track-1 decisions removed before the track-2 slicer and in the track-2 timing error, preamble and sync-mark detection per track, step former that pairs each step with the loop decision of its own bit and a track-2 sample queue and gives each step the early decisions of its bits, 512-record step FIFO, closing and padding steps, known-data intake with a per-sector discard count, LMS errors, track-2 timing error, first alignment FIFO |
 | als_det | windowed 16-state max-log-MAP with two engines, 64-step windows and 32-step warm-ups that start from the early decisions (WARM_PEN), slip steps with two branches per state, 12-bit modulo metrics with a carry-save ACS, 186 cycles from step in to LLR out; instantiated as pass 1 and pass 2 |
 | als_nnp | 20-8-8-8-8-2 perceptron in two fully unrolled lanes (736 multipliers), 8-bit weights and activations, 21-bit accumulators, 32-segment piecewise-linear tanh from a generated table, bank chosen per step, 21 cycles deep |
@@ -90,20 +90,21 @@ bits with the written ones.
 | latency of every LLR from its own sample to the port, LATENCY 590 | largest per track: +5x10^-4 590 (track 1) and 600 (track 2), -5x10^-4 590 and 590, over 663,552 LLRs per track each, against the limit of 600 | `make latency-hist` |
 | back-to-back reads at the minimum read-gate gap | six reads of 2,000 data bits with gaps of 51 cycles; two reads of 16 full sectors and one of one sector at +5x10^-4, each after the minimum gap, 0 bit errors, no late or overrun bit | `make test-top` (`reads_min_gap`), `make test-slip` (`reads_limit_gap`) |
 | a read past the limit | 28 full sectors in one read at +5x10^-4, then one sector: late track-1 beats, the step FIFO overruns in the 27th sector of both tracks, which ends truncated with tlast on the last bit of the overrunning cycle, the rest of the read is dropped and the next read is delivered whole; every beat, tlast, departure cycle, pass-1 step and sticky bit equals the model's, which times each pass by the window start rule of the architecture manual | `make test-slip` (`read_past_limit`, `read_late`) |
-| a read at exactly the read-length limit | one read of full sectors and a shorter last one holding exactly 320 track-1 slips at -5x10^-4, then one sector after a 50-cycle gap: 667,387 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, no late or overrun bit, largest LLR latency 590 and 590. The same read with 320 track-2 slips at +5x10^-4 stops on the slip-spacing assertion (known issues) | `make test-slip` (`read_at_limit_neg`, `read_at_limit`) |
-| track-2 lock, 24 reads with default noise from random phases, 12 seeds at each of +5x10^-4 and -5x10^-4, and the later sectors of six three-sector reads | worst lock time 254 bits against 400, worst steady RMS phase error 0.0312 bit against 0.04, later sectors 253 preamble bits against 400, no fall of T2_LOCK after its first rise in any of the 30 reads | `make lock` |
+| a read at exactly the read-length limit | one read of full sectors and a shorter last one holding exactly 320 track-2 slips at +5x10^-4, then one sector after a 210-cycle gap: 666,747 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, no late or overrun bit, largest LLR latency 590 and 600; the same with exactly 320 track-1 slips at -5x10^-4 and a 50-cycle gap: READNEG | `make test-slip` (`read_at_limit`, `read_at_limit_neg`) |
+| track-2 lock, 45 first-sector reads with default noise (24 from random phases on 12 seeds at each of +5x10^-4 and -5x10^-4, 21 from set start errors of 0 to 0.875 bit, exactly 0.5 among them) and nine three-sector reads (seeds 61, 77 and 79 among them) | worst lock time 262 bits against 400, worst steady RMS phase error 0.0260 bit against 0.04, later sectors locked from their first preamble bit, no fall of T2_LOCK after its first rise in any of the 54 reads | `make lock` |
+| lock from phase errors near half a bit, bit-exact model | read starts and half-bit-like steps at bit 16 of a second preamble, errors 0.375 to 0.625 bit, 32 seeds each at +5x10^-4 and -5x10^-4 (640 reads): no read over 400 bits, worst lock HANGUP_LOCK bits, worst steady RMS HANGUP_RMS bit; without the tone estimate 6 of the 640 took more than 400 bits (worst 608) | `make loop-hangup` |
 | reacquisition | three full sectors at zero noise, track 2 delayed by half a bit from bit 16 of the third preamble: the third sector within 0.1 bit of the true phase from preamble bit 243 (+5x10^-4) and 223 (-5x10^-4), 0 bit errors | `make test-top` (`reacq_pos`, `reacq_neg`) |
 | lock loss | a half-bit track-2 step at bit 300 of the second preamble with default noise: T2_LOCK falls 86 and 85 bits after the step at +5x10^-4 and -5x10^-4, LOCKLOSS set at the next mark | `make test-top` (`lock_loss_pos`, `lock_loss_neg`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
 | long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: the runs track and the random sector have 0 bit errors in both passes and every port LLR has the sign of its pass-2 LLR; the twin on the true phase decides every 1010 bit right over the whole read, and in the detector's windows loses only relative phases 0.40 to 0.60 | `make test-top` (`long_runs_t1`, `long_runs_t2`, known failures below), `make twin-alltrans` |
-| loop integrator at preamble ends, the `make lock` seeds in three-sector reads | error against the offset: first preamble RMS 2.5x10^-4, worst 4.3x10^-4; later preambles RMS 2.0x10^-4, worst 3.8x10^-4 bit per bit, against the 6.8x10^-6 that a 1010 data field needs to coast | `make loop-freq` |
+| loop integrator, the `make lock` seeds in three-sector reads and the zero-noise reads of `all_transition`, `long_runs_t1` and `long_runs_t2` | error against the offset: first preamble ends RMS 1.26x10^-4, worst 2.16x10^-4; later preamble ends RMS 6.9x10^-5, worst 1.58x10^-4; data field ends RMS 1.7x10^-6, worst 4.5x10^-6 bit per bit; at zero noise the first data field starts 81 units (2^-24 bit per bit) off and the second 489 to 565, against the 114 units (6.8x10^-6) that a 1010 data field needs to coast | `make loop-freq` (fails on the second data fields) |
 | bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`) |
 | capture SRAM | 4,096 steps with slip steps captured at +5x10^-4 and read back against the model, CAPPOS against the model, and with WARM_PEN 0 pass 1 repeated from the records and CAPPOS equal to the model's pass-1 LLRs on 3,968 steps; on 1010 data windows moved by 32 steps change 3,228 of them; a capture armed in mid-sector and carried over a short read; at the csr level every word of 12 captures on plain arrays and on the macro models | `make test-top` (`capture_slip`, `capture_rearm`, `capture_1010`), `make test-csr` |
 | sticky bits, counters and APB errors | every STICKY bit set by its event and cleared alone by W1C, counters saturating at 65,535 and cleared alone, every PSLVERR case | `make test-top` (`regs`, `sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`) |
 | reset | reset in mid-sector, outputs low through the reset and its synchronizer, a write held through the reset has no effect, the first access after the release completes, the next sector bit-exact | `make test-top` (`reset_sector`, `reset_traffic`) |
 | known data | underruns on either track, a missed sync mark, a read aborted 8 bits before a sector's end and the sector retried with every known bit valid and right, a sector counted while a missed sector's first beat is still to come, and the count cleared at a read's end | `make test-top` (`kd_underrun`, `kd_underrun_t1`, `lms_kd_miss`, `kd_retry`, `kd_miss_pending`, `kd_count_reset`) |
-| noise cancellation, pass-2 over pass-1 errors | track 1: 589/1,358 (0.434), 326/1,022 (0.319), 240/893 (0.269); track 2: 1,174/1,779 (0.660), 720/1,398 (0.515), 501/1,254 (0.400) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
-| fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 589/600 (-1.8%), 326/348 (-6.3%), 240/243 (-1.2%); track 2: 1,174/1,118 (+5.0%), 720/683 (+5.4%), 501/528 (-5.1%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` |
+| noise cancellation, pass-2 over pass-1 errors | track 1: 599/1,359 (0.441), 323/1,023 (0.316), 247/897 (0.275); track 2: 1,142/1,772 (0.644), 711/1,407 (0.505), 521/1,246 (0.418) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
+| fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 599/600 (-0.2%), 323/348 (-7.2%), 247/243 (+1.6%); track 2: 1,142/1,118 (+2.1%), 711/683 (+4.1%), 521/528 (-1.3%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` |
 | noise predictor | 19 of 19 own tests, 21 cycles from the window move to the output | `make test-nnp` |
 | detector pass | 12 of 12 own tests, 186 or 187 cycles from step in to LLR out at full arrival, by the window start rule of the architecture manual | `make test-det` |
 | timing loop | 372,000 intake cycles with TONE drawn per case (reset value, EN 0, LEN 0 and random fields), 0 mismatches with the model, and `acq_max_gain` alone (gains above the usable range), 0 mismatches; `tone_restart` and `lock_rule_tone` alone differ from the model (known issues) | `make test-itr` |
@@ -111,7 +112,7 @@ bits with the written ones.
 | formal proofs at reduced sizes | alignment FIFO, step FIFO, output stream, bank ownership, LMS window bank and LMS coefficient bank proved unbounded (abc pdr, k-induction), LMS updates of both banks reached (cover, depth 60), 7 of 7 (`doc/formal.rst`) | `make formal` |
 | coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,320 of 1,334 (99.0%), branches 862 of 868 (99.3%), against 90%; 59 of 61 cover points hit, 2 listed as known misses | `make coverage` |
 | mutants, deliberate test bugs applied to copies | 32 rows: 23 killed, 7 proved equivalent (M18, M21, M22, M23, M30, M33, M35), 2 waived with reasons (M4, M27); M16 and M17 left the table with their lines | `make mutants-ci`, `make mutant-proofs` |
-| synthesis of units alone (ports of a unit top at 200 ps), slow corner before placement, on the RTL before the loop, cross-track, due-rule, capture and known-data changes listed above, except where said | als_out 76,894 cells +510.3 ps, als_out_stream 39,736 +697.7 ps, als_itr 32,819 +209.0 ps, als_frm 66,473 +477.5 ps, als_csr 43,881 +796.6 ps, als_eq 112,338 +267.5 ps, als_eq_fir at 8 bits 15,616 +546.0 ps, als_det_unit 97,602 +334.8 ps, als_det_llr 20,114 +575.6 ps, als_nnp 451,227 +530.8 ps; als_frm with the cross-track term 82,335 cells +58.6 ps | `make synth SYNTH_TOP=<unit>` |
+| synthesis of units alone (ports of a unit top at 200 ps), slow corner before placement, on the RTL before the loop, cross-track, due-rule, capture and known-data changes listed above, except where said | als_out 76,894 cells +510.3 ps, als_out_stream 39,736 +697.7 ps, als_itr 32,819 +209.0 ps, als_frm 66,473 +477.5 ps, als_csr 43,881 +796.6 ps, als_eq 112,338 +267.5 ps, als_eq_fir at 8 bits 15,616 +546.0 ps, als_det_unit 97,602 +334.8 ps, als_det_llr 20,114 +575.6 ps, als_nnp 451,227 +530.8 ps; als_frm with the cross-track term 82,335 cells +58.6 ps; on the final RTL: als_itr with the slip guard, the gears and the tone estimate 37,555 cells +235.1 ps (worst path from the tracking error to the integrator term), als_frm with the early decisions in the step records 39,256 cells +86.6 ps, als_itr_nco alone with the slip guard +841.0 ps | `make synth SYNTH_TOP=<unit>` |
 | synthesis of the full block with both passes and the noise predictor, before the capture SRAM and the split of the predictor's adder trees | 1,918,299 cells, 254,341 um2, worst setup slack +73.7 ps at the slow corner before placement, no negative slack; worst per unit: u_nnp +73.7 ps (product to adder-tree register), u_det2 +82.2 ps and u_det1 +87.2 ps (branch metric to ACS), u_eq +90.9 ps (LMS update), u_itr +109.8 ps (phase register), u_out +115.8 ps, u_frm +270.4 ps; 3 h 41 min on one core, 13.2 GB peak memory | `make synth` |
 | layout of als_out sub-units, WC and BC with reset timing, before the due-rule change and the spill flag of als_out_pack | als_out_scale (one of four, 800 cells): setup +576.0 / +1,106.8 ps, hold +32.8 / +39.7 ps; als_out_pack (one of two, 522 cells): setup +1,112.3 / +1,346.0 ps, hold +6.2 / +25.7 ps, recovery +1,440.4 / +1,498.7 ps, removal +21.8 / +33.3 ps; every net routed, 0 router DRC violations | `make pnr PNR_TOP=als_out_scale`, `make pnr PNR_TOP=als_out_pack` |
 | unit netlists in the top level, on the RTL before the changes listed above | the synthesized netlist of als_out (`zero_noise`), als_itr (`reads`), als_frm (`reads`) and als_csr (`regs`), each in place of its RTL, pass | `make netlist-test` |
