@@ -89,14 +89,14 @@ bits with the written ones.
 | reads up to the read-length limit | 16 full sectors in one read, then two one-sector reads, 663,552 bits per track at each offset, 0 bit errors, every written bit delivered once and in order: +5x10^-4 with 335 track-2 slips, -5x10^-4 with 340 track-1 slips, +2x10^-4 | `make test-top` (`reads_limit`, `reads_limit_neg`, `reads_limit_std`) |
 | latency of every LLR from its own sample to the port, LATENCY 590 | largest per track: +5x10^-4 590 (track 1) and 600 (track 2), -5x10^-4 590 and 590, over 663,552 LLRs per track each, against the limit of 600 | `make latency-hist` |
 | back-to-back reads at the minimum read-gate gap | six reads of 2,000 data bits with gaps of 51 cycles; two reads of 16 full sectors and one of one sector at +5x10^-4, each after the minimum gap, 0 bit errors, no late or overrun bit | `make test-top` (`reads_min_gap`), `make test-slip` (`reads_limit_gap`) |
-| a read past the limit | 28 full sectors in one read at +5x10^-4, then one sector: late track-1 beats, the step FIFO overruns in the 27th sector of both tracks, which ends truncated with tlast on the last bit of the overrunning cycle, the rest of the read is dropped and the next read is delivered whole; every beat, tlast, departure cycle, pass-1 step and sticky bit equals the model's, which times each pass by the window start rule of the architecture manual | `make test-slip` (`read_past_limit`, `read_late`) |
-| a read at exactly the read-length limit | one read of full sectors and a shorter last one holding exactly 320 track-2 slips at +5x10^-4, then one sector after a 210-cycle gap: 666,747 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, no late or overrun bit, largest LLR latency 590 and 600; the same with exactly 320 track-1 slips at -5x10^-4 and a 50-cycle gap: READNEG | `make test-slip` (`read_at_limit`, `read_at_limit_neg`) |
+| a read past the limit | 28 full sectors in one read at +5x10^-4, then one sector: late track-1 beats, the step FIFO overruns in the 27th sector of both tracks, which ends truncated with tlast on the last bit of the overrunning cycle, the rest of the read is dropped and the next read is delivered whole; every beat, tlast, departure cycle, pass-1 step and sticky bit equals the model's, which times each pass by the window start rule of the architecture manual ; one read holding 338 track-2 slips, one past the limit at its issue parity: the first late track-1 beat comes after the 338th slip, 372 late beats, every departure equal to the model's | `make test-slip` (`read_past_limit`, `read_late`, `read_over_budget`) |
+| a read at exactly the read-length limit | one read of full sectors and a shorter last one holding exactly 320 track-2 slips at +5x10^-4, then one sector after a 210-cycle gap: 666,747 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, no late or overrun bit, largest LLR latency 590 and 600; the same with exactly 320 track-1 slips at -5x10^-4 and a 50-cycle gap: 667,387 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, largest LLR latency 590 and 590 | `make test-slip` (`read_at_limit`, `read_at_limit_neg`) |
 | track-2 lock, 45 first-sector reads with default noise (24 from random phases on 12 seeds at each of +5x10^-4 and -5x10^-4, 21 from set start errors of 0 to 0.875 bit, exactly 0.5 among them) and nine three-sector reads (seeds 61, 77 and 79 among them) | worst lock time 262 bits against 400, worst steady RMS phase error 0.0260 bit against 0.04, later sectors locked from their first preamble bit, no fall of T2_LOCK after its first rise in any of the 54 reads | `make lock` |
-| lock from phase errors near half a bit, bit-exact model | read starts and half-bit-like steps at bit 16 of a second preamble, errors 0.375 to 0.625 bit, 32 seeds each at +5x10^-4 and -5x10^-4 (640 reads): no read over 400 bits, worst lock HANGUP_LOCK bits, worst steady RMS HANGUP_RMS bit; without the tone estimate 6 of the 640 took more than 400 bits (worst 608) | `make loop-hangup` |
-| reacquisition | three full sectors at zero noise, track 2 delayed by half a bit from bit 16 of the third preamble: the third sector within 0.1 bit of the true phase from preamble bit 243 (+5x10^-4) and 223 (-5x10^-4), 0 bit errors | `make test-top` (`reacq_pos`, `reacq_neg`) |
+| lock from phase errors near half a bit, bit-exact model | read starts and half-bit-like steps at bit 16 of a second preamble, errors 0.375 to 0.625 bit, 32 seeds each at +5x10^-4 and -5x10^-4 (640 reads): no read over 400 bits, worst lock 209 bits, worst steady RMS 0.0343 bit; without the tone estimate 6 of the 640 took more than 400 bits (worst 608) | `make loop-hangup` |
+| reacquisition | three full sectors at zero noise, track 2 delayed by half a bit from bit 16 of the third preamble: the third sector within 0.1 bit of the true phase from preamble bit 77 at +5x10^-4 and at -5x10^-4 (243 and 223 before the tone estimate), 0 bit errors | `make test-top` (`reacq_pos`, `reacq_neg`) |
 | lock loss | a half-bit track-2 step at bit 300 of the second preamble with default noise: T2_LOCK falls 86 and 85 bits after the step at +5x10^-4 and -5x10^-4, LOCKLOSS set at the next mark | `make test-top` (`lock_loss_pos`, `lock_loss_neg`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
-| long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: the runs track and the random sector have 0 bit errors in both passes and every port LLR has the sign of its pass-2 LLR; the twin on the true phase decides every 1010 bit right over the whole read, and in the detector's windows loses only relative phases 0.40 to 0.60 | `make test-top` (`long_runs_t1`, `long_runs_t2`, known failures below), `make twin-alltrans` |
+| long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: with the runs on track 1 (`long_runs_t2`) every bit of both tracks is right in both passes and every port LLR has the sign of its pass-2 LLR; with the 1010 on track 2 (`long_runs_t1`) 4,030 and 6,323 track-2 bits are wrong in pass 1 and 2 (known issues); the bit-exact model with the warm-ups from the early decisions loses no bit where the loop's phase error is below half a bit | `make test-top` (`long_runs_t1`, `long_runs_t2`), `make twin-alltrans` |
 | loop integrator, the `make lock` seeds in three-sector reads and the zero-noise reads of `all_transition`, `long_runs_t1` and `long_runs_t2` | error against the offset: first preamble ends RMS 1.26x10^-4, worst 2.16x10^-4; later preamble ends RMS 6.9x10^-5, worst 1.58x10^-4; data field ends RMS 1.7x10^-6, worst 4.5x10^-6 bit per bit; at zero noise the first data field starts 81 units (2^-24 bit per bit) off and the second 489 to 565, against the 114 units (6.8x10^-6) that a 1010 data field needs to coast | `make loop-freq` (fails on the second data fields) |
 | bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`) |
 | capture SRAM | 4,096 steps with slip steps captured at +5x10^-4 and read back against the model, CAPPOS against the model, and with WARM_PEN 0 pass 1 repeated from the records and CAPPOS equal to the model's pass-1 LLRs on 3,968 steps; on 1010 data windows moved by 32 steps change 3,228 of them; a capture armed in mid-sector and carried over a short read; at the csr level every word of 12 captures on plain arrays and on the macro models | `make test-top` (`capture_slip`, `capture_rearm`, `capture_1010`), `make test-csr` |
@@ -106,10 +106,10 @@ bits with the written ones.
 | noise cancellation, pass-2 over pass-1 errors | track 1: 599/1,359 (0.441), 323/1,023 (0.316), 247/897 (0.275); track 2: 1,142/1,772 (0.644), 711/1,407 (0.505), 521/1,246 (0.418) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
 | fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 599/600 (-0.2%), 323/348 (-7.2%), 247/243 (+1.6%); track 2: 1,142/1,118 (+2.1%), 711/683 (+4.1%), 521/528 (-1.3%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` |
 | noise predictor | 19 of 19 own tests, 21 cycles from the window move to the output | `make test-nnp` |
-| detector pass | 12 of 12 own tests, 186 or 187 cycles from step in to LLR out at full arrival, by the window start rule of the architecture manual | `make test-det` |
-| timing loop | 372,000 intake cycles with TONE drawn per case (reset value, EN 0, LEN 0 and random fields), 0 mismatches with the model, and `acq_max_gain` alone (gains above the usable range), 0 mismatches; `tone_restart` and `lock_rule_tone` alone differ from the model (known issues) | `make test-itr` |
-| reference model self-test | 1,693 checks, 0 failures | `make test-model` |
-| formal proofs at reduced sizes | alignment FIFO, step FIFO, output stream, bank ownership, LMS window bank and LMS coefficient bank proved unbounded (abc pdr, k-induction), LMS updates of both banks reached (cover, depth 60), 7 of 7 (`doc/formal.rst`) | `make formal` |
+| detector pass | 13 of 13 own tests (`warm_start` among them, 1010 data that the samples cannot tell from 0101), 186 or 187 cycles from step in to LLR out at full arrival, by the window start rule of the architecture manual | `make test-det` |
+| timing loop | 372,000 intake cycles with TONE drawn per case (reset value, EN 0, LEN 0 and random fields), GEAR at its reset value, 0 mismatches with the model; `acq_max_gain` (every gain at 15) and `lock_rule_tone` alone, 0 mismatches; `tone_restart` alone differs from the model (known issues) | `make test-itr` |
+| reference model self-test | 2,092 checks, 0 failures, among them the slip spacing on free loop words and on a full-scale tone at every gain 15, the gear rule and the tone estimate against separate implementations, and WARM_PEN 0 against the earlier detector | `make test-model` |
+| formal proofs at reduced sizes | alignment FIFO, step FIFO, output stream, bank ownership, LMS window bank and LMS coefficient bank proved unbounded (abc pdr, k-induction); slip spacing of at least 64 track-1 bits, one slip per cycle, the sample step and the phase range of the NCO proved unbounded (k-induction) for every loop word; LMS updates of both banks and slips exactly 64 bits apart reached (covers, depth 60 and 48); 9 of 9 (`doc/formal.rst`) | `make formal` |
 | coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,320 of 1,334 (99.0%), branches 862 of 868 (99.3%), against 90%; 59 of 61 cover points hit, 2 listed as known misses | `make coverage` |
 | mutants, deliberate test bugs applied to copies | 32 rows: 23 killed, 7 proved equivalent (M18, M21, M22, M23, M30, M33, M35), 2 waived with reasons (M4, M27); M16 and M17 left the table with their lines | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of units alone (ports of a unit top at 200 ps), slow corner before placement, on the RTL before the loop, cross-track, due-rule, capture and known-data changes listed above, except where said | als_out 76,894 cells +510.3 ps, als_out_stream 39,736 +697.7 ps, als_itr 32,819 +209.0 ps, als_frm 66,473 +477.5 ps, als_csr 43,881 +796.6 ps, als_eq 112,338 +267.5 ps, als_eq_fir at 8 bits 15,616 +546.0 ps, als_det_unit 97,602 +334.8 ps, als_det_llr 20,114 +575.6 ps, als_nnp 451,227 +530.8 ps; als_frm with the cross-track term 82,335 cells +58.6 ps; on the final RTL: als_itr with the slip guard, the gears and the tone estimate 37,555 cells +235.1 ps (worst path from the tracking error to the integrator term), als_frm with the early decisions in the step records 39,256 cells +86.6 ps, als_itr_nco alone with the slip guard +841.0 ps | `make synth SYNTH_TOP=<unit>` |
@@ -134,53 +134,57 @@ of a read only.
 
 ## Known issues
 
-- `all_transition` (two sectors of 1010 on both tracks at +2x10^-4, zero noise): track 2 decides 33,872 of
-  73,728 bits wrong in pass 2, in the model as in the RTL, while the double-precision twin on the true
-  phase decides every one of them right over the whole read (`make twin-alltrans`). Two design faults
-  cause it. The detector's 32-step warm-ups from zero metrics cannot tell 1010 from 0101 near half a bit
-  of relative phase with the default track-2 target (31, 27), so whole windows come out inverted between
-  0.40 and 0.60 bit even on the true phase. The coasting loop's integrator is 30 to 60 times further off
-  the offset than a 1010 data field allows (`make loop-freq`), so its phase error widens that band and
-  then passes half a bit. Neither is fixed: the first needs longer or carried warm-ups or a target with a
-  larger f0 - f1, the second a finer integrator step.
-- `long_runs_t1`: the same two faults make 39,667 (pass 1) and 32,082 (pass 2) track-2 bits of the 1010
-  read wrong that the twin decides right. `long_runs_t2`: one track-2 bit of the runs track is wrong in
-  pass 2 that the twin decides right; pass 1 and T2_LOCK hold.
-- `all_transition_lms` expects LMS to change a coefficient, which the LMS arithmetic of the architecture
-  manual rules out for 1010 at zero noise: all 9,211 known-data updates have zero deltas, because `e x`
-  stays below the dead band of 512 at MU 10 (`make lms-alltrans`).
-- `read_at_limit` (`make test-slip`, +5x10^-4, zero noise): the timing loop's slip-spacing assertion fails
-  late in the read, because two slips come less than 64 bits apart, which the step pairing and the metric
-  spread rely on. The read passed with the new due rule before the acquisition on every preamble and the
-  cross-track term were merged (0 bit errors, every beat on time, largest LLR latency 590 and 600). The
-  likely cause is an acquisition interval on a locked loop near the wrap (design review X3), but it was
-  not analysed, so a read of exactly 320 track-2 slips is not shown on this design.
-- `read_over_budget` (`make test-slip`): with 336 track-2 slips neither the model nor the RTL makes a beat
-  late. At this read's issue parity a step takes 394 cycles from issue to the exit of pass 2, one less
-  than the latency budget assumes, so 336 is not yet past the limit and the test needs a longer read. The
-  late rule itself is shown against the model by `read_late` and `read_past_limit`.
-- Design review X3: on the default channel the acquisition interval of a later preamble can move a locked
-  loop by more than 0.2 bit, and T2_LOCK falls in 3 of 24 three-sector reads of the model (`make
-  loop-lock`, seeds 61, 77 and 79, none of them a `make lock` read), so `make loop-lock` fails.
-- Reacquisition from exactly half a bit of phase error with default noise took more than 400 bits in 3 of
-  32 model runs (404, 476 and 878), where both error detectors give about zero mean error.
+- `all_transition` (two sectors of 1010 on both tracks at +2x10^-4, zero noise): track 2 decides 5,630 of
+  73,728 bits wrong in pass 1 and 10,630 at the port, in the model as in the RTL, while the
+  double-precision twin on the true phase decides every one of them right (`make twin-alltrans`). The
+  warm-ups that start from the early decisions (WARM_PEN 48) removed the window loss in the band around
+  half a bit (model: no wrong bit where the loop's phase error is below half a bit). What remains is the
+  coasting loop: at zero noise the integrator is 81 units (2^-24 bit per bit) off the offset at the first
+  data field, within the 114 units that a 1010 field needs, but 489 to 565 units off at the second, where
+  the fast gear after the second preamble has not settled (`make loop-freq`, which fails on those
+  fields). Before this design 33,872 bits were wrong at the port.
+- `long_runs_t1`: for the same reason 4,030 (pass 1) and 6,323 (pass 2) track-2 bits of the 1010 read are
+  wrong that the twin decides right (39,667 and 32,082 before). `long_runs_t2` now passes.
+- `all_transition_lms` starts taps 7 to 10 of F12 and F22 20 away from the fit and passed before the
+  preamble tone estimate was merged. With it, the track-2 loop sits elsewhere on this 1010 read, and taps
+  8 and 10 of F12 and tap 10 of F22 do not end nearer the fit. Every coefficient still equals the
+  model's. Not analysed.
+- `acq_max_gain_top` (every loop gain at 15, a half-bit step): the slip guard keeps every slip 64 bits
+  apart, but the loop is unstable at these gains. Two sectors hold 495 track-1 and 135 track-2 slips,
+  track-2 beats leave late and 3,169 track-2 bits are wrong, in the model as in the RTL. The gains are
+  accepted, but the loop's usable range ends well below them.
+- `wrap_noise_burst` (reader noise of sigma 40 codes on 320 samples while track 2's phase crosses the wrap
+  at +5x10^-4): the loop takes two extra track-2 slips, all at least 64 bits apart, so track 2 repeats
+  two bits and 12,350 later bits of the sector are wrong, in the model as in the RTL. In a model replay a
+  burst of sigma 10 already adds a slip. Every written bit is not delivered exactly once under such a
+  burst.
+- `tone_restart` (`make test-itr`, framing starts at random close to tone blocks): from intake cycle 3,779
+  of the case the loop word differs from the model's. Both cancel a kick only for a start up to 4 cycles
+  after the block, and the remaining corner was not analysed.
+- `make test-itr` runs GEAR at its reset value only. The top-level `config_values` writes another GEAR
+  value and compares with the model. The gear count clears in every acquisition cycle in the RTL and restarts at an interval's end in the
+  model. The two differ only where tracking errors of cycles before an interval shorter than 10 cycles
+  fall due inside it, which no test drives.
+- The perceptron was not trained again after the loop changes (slip guard, gears, tone estimate). The
+  warm-up rule left the pass-1 LLRs of the training seeds unchanged in the model, but the loop changes
+  were not checked that way. `make ber` meets both targets with the committed bank.
+- The capture records hold no early decisions, so firmware can repeat pass 1 from a capture only with
+  WARM_PEN 0 (`capture_1010` runs so). Holding them would take 41-bit records and twice the capture
+  macros.
+- The twin has no preamble tone estimate and no crosstalk-free acquisition error (TONE), and it acquires
+  at the start of a read only. Its float perceptron turns most 1010 track-2 bits wrong in pass 2, so it is
+  no pass-2 reference for that pattern.
+- CROSS of TONE (4/16) matches the default test channel. Other heads need it written, and the strong
+  crosstalk bank was not run with the tone estimate in the lock tests.
+- The lock tests compare the loop's phase register with the model's at the best lag on at least 95% of
+  cycles, not on every cycle. At +5x10^-4 up to 33 of about 56,000 cycles differ, not analysed.
 - The lock count cannot see a reader whose samples stick at a constant, because the tracking error is then
   about zero. The loss tests use a phase step instead.
-- Design review rows with planned tests not yet written: D3 (`tail_slip_trunc`, a truncated read with a
-  track-2 slip among its last five track-1 bits), D5 (`acq_after_miss`) and D6 (`acq_len_lock`).
 - The track-1 slicer has no cross-track term, because it would need track-2 decisions of the same or the
   next cycle. With the strong-crosstalk bank and default noise its early decisions were wrong on about 4%
   of bits in a twin probe outside the make targets.
-- The twin's float perceptron turns most 1010 track-2 bits wrong in pass 2, so it is no pass-2 reference
-  for that pattern, and the twin acquires at the start of a read only.
-- The twin has no preamble tone estimate and no crosstalk-free acquisition error (TONE), so on reads that
-  start near half a bit it keeps the slow pull-in that the fixed-point loop no longer has at the TONE
-  reset value.
-- A framing start from 5 to 14 cycles after the last cycle of a tone block whose estimate makes a kick
-  leaves the kick in the RTL, while the reference model cancels the shares of the kick from the start's
-  cycle on. The start reaches the loop in stage 9 of its own cycle, after the loop words of the kick were
-  formed, so only a start up to 4 cycles after the block cancels the kick in the RTL. The itr cases
-  `tone_restart` and `lock_rule_tone` show the difference.
+- Design review rows with planned runs not yet made: W1 (step records against the model on each kind of
+  read end) and W2 (`make ber` at two BM_SHIFT values with a nonzero WARM_PEN).
 - Known data: a count of 15 first beats to discard holds until the read ends. No test reaches that limit,
   which only the framing checker's assertions cover. The testbench's known-data driver drops its beats
   only at the gate fall of a planned read, not after the forced-gate bursts of `sat_counts` and
@@ -204,7 +208,11 @@ of a read only.
 - Synthesis: the full-block figures come from `make synth` on an earlier design, before the capture SRAM,
   the per-read known data, the split of the predictor's adder trees and every change listed above. A new
   run of the block as it stood before those changes was started and had not left ABC mapping after 3 h 30
-  min on a shared machine, so it has no figures. The APB address path into the capture macros, placement,
+  min on a shared machine, so it has no figures. A second run, on the design before the slip guard, the
+  gears, the warm-up rule and the tone estimate and with SYNTH_HIERARCHICAL=1 given in the environment
+  so that ABC maps each kept module alone, was stopped after 1 h 40 min with 21 modules mapped, because
+  each branch-metric unit took about ten minutes and it could not finish within the working time. It has
+  no figures either, and the flat setting of `syn/config.mk` is unchanged. The APB address path into the capture macros, placement,
   hold, the fast corner and reset timing of the whole block have not been run. The unit figures time the
   ports of a unit top at 200 ps instead of the block's 520 ps.
 - Layout: only als_out_scale and als_out_pack have been laid out. A layout of als_itr (32,819 cells) was
@@ -213,6 +221,7 @@ of a read only.
   (15,616); als_det_unit (97,602), which needs a reduced size; and als_nnp_layer, not synthesized alone.
   The runs of als_det_llr, als_frm_lms and als_eq_fir were stopped when shared memory fell under 2 GB.
   `make netlist-test` takes a unit only, because the testbench compares pass-1 steps inside the top, and
-  the whole-block netlist has not been run in `make netlist-reset`.
+  the whole-block netlist has not been run in `make netlist-reset`. The netlist tests were not run again
+  on the final RTL.
 - Release 1.0 has not been made: not every target was run again on the final design (`make synth` of the
   block and `make pnr` of every unit), and the known issues above are open.
