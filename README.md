@@ -62,7 +62,7 @@ header `sw/als_regs.h`.
 | `make pnr PNR_TOP=<unit>` | layout of one unit or sub-unit by the stock flow to the routed, extracted design at WC and BC with reset timing, read by `syn/pnr_report.py`, outside `ci` (needs `FLOW_HOME`) |
 | `make netlist-test`, `make netlist-reset` | a unit's synthesized netlist in place of its RTL in one top-level test, and a netlist from X in Icarus with every control output checked after reset, outside `ci` |
 | `make twin-loop`, `make twin-ber` | loop and BER figures of the double-precision twin |
-| `make twin-alltrans`, `make loop-freq`, `make lms-alltrans`, `make loop-lock` | the model against the twin on the true phase for 1010 patterns, the loop integrator at every preamble end, LMS updates on 1010 data, the `make lock` figures on the model |
+| `make twin-alltrans`, `make loop-freq`, `make lms-alltrans`, `make loop-lock`, `make loop-hangup` | the model against the twin on the true phase for 1010 patterns, the loop integrator at every preamble end and data field, LMS updates on 1010 data, the `make lock` figures on the model, lock from phase errors around half a bit on the model |
 
 Generated inputs are committed with their generator: `dv/tests/cases/bank_default.txt` (FIR start
 coefficients and 2-D target) from `dv/scripts/fit_targets.py` on channel seeds 1 (fit) and 2 (check),
@@ -83,16 +83,16 @@ bits with the written ones.
 
 | result | figure | make target |
 |---|---|---|
-| top-level tests | 53 tests, 49 pass, 4 known failures (below) | `make test-top` |
+| top-level tests | 58 tests, 53 pass, 5 known failures (below) | `make test-top` |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4, 0 bit errors | `make test-top` (`zero_noise`, `zero_noise_offset`) |
-| slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1 and y2, 38 track-2 and 37 track-1 slips, 9 of each in mid-window and one on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
+| slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1 and y2, 37 track-2 and 38 track-1 slips, 9 and 6 of them in mid-window and one of each kind on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
 | reads up to the read-length limit | 16 full sectors in one read, then two one-sector reads, 663,552 bits per track at each offset, 0 bit errors, every written bit delivered once and in order: +5x10^-4 with 335 track-2 slips, -5x10^-4 with 340 track-1 slips, +2x10^-4 | `make test-top` (`reads_limit`, `reads_limit_neg`, `reads_limit_std`) |
 | latency of every LLR from its own sample to the port, LATENCY 590 | largest per track: +5x10^-4 590 (track 1) and 600 (track 2), -5x10^-4 590 and 590, over 663,552 LLRs per track each, against the limit of 600 | `make latency-hist` |
 | back-to-back reads at the minimum read-gate gap | six reads of 2,000 data bits with gaps of 51 cycles; two reads of 16 full sectors and one of one sector at +5x10^-4, each after the minimum gap, 0 bit errors, no late or overrun bit | `make test-top` (`reads_min_gap`), `make test-slip` (`reads_limit_gap`) |
 | a read past the limit | 28 full sectors in one read at +5x10^-4, then one sector: late track-1 beats, the step FIFO overruns in the 27th sector of both tracks, which ends truncated with tlast on the last bit of the overrunning cycle, the rest of the read is dropped and the next read is delivered whole; every beat, tlast, departure cycle, pass-1 step and sticky bit equals the model's, which times each pass by the window start rule of the architecture manual ; one read holding 338 track-2 slips, one past the limit at its issue parity: the first late track-1 beat comes after the 338th slip, 372 late beats, every departure equal to the model's | `make test-slip` (`read_past_limit`, `read_late`, `read_over_budget`) |
 | a read at exactly the read-length limit | one read of full sectors and a shorter last one holding exactly 320 track-2 slips at +5x10^-4, then one sector after a 210-cycle gap: 666,747 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, no late or overrun bit, largest LLR latency 590 and 600; the same with exactly 320 track-1 slips at -5x10^-4 and a 50-cycle gap: 667,387 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, largest LLR latency 590 and 590 | `make test-slip` (`read_at_limit`, `read_at_limit_neg`) |
 | track-2 lock, 45 first-sector reads with default noise (24 from random phases on 12 seeds at each of +5x10^-4 and -5x10^-4, 21 from set start errors of 0 to 0.875 bit, exactly 0.5 among them) and nine three-sector reads (seeds 61, 77 and 79 among them) | worst lock time 262 bits against 400, worst steady RMS phase error 0.0260 bit against 0.04, later sectors locked from their first preamble bit, no fall of T2_LOCK after its first rise in any of the 54 reads | `make lock` |
-| lock from phase errors near half a bit, bit-exact model | read starts and half-bit-like steps at bit 16 of a second preamble, errors 0.375 to 0.625 bit, 32 seeds each at +5x10^-4 and -5x10^-4 (640 reads): no read over 400 bits, worst lock 209 bits, worst steady RMS 0.0343 bit; without the tone estimate 6 of the 640 took more than 400 bits (worst 608) | `make loop-hangup` |
+| lock from phase errors near half a bit, bit-exact model | read starts and track-2 phase steps at bit 16 of a second preamble, errors 0.375 to 0.625 bit, 32 seeds each at +5x10^-4 and -5x10^-4 (640 reads): no read over 400 bits, worst lock 209 bits, worst steady RMS 0.0343 bit; without the tone estimate 6 of the 640 took more than 400 bits (worst 608) | `make loop-hangup` |
 | reacquisition | three full sectors at zero noise, track 2 delayed by half a bit from bit 16 of the third preamble: the third sector within 0.1 bit of the true phase from preamble bit 77 at +5x10^-4 and at -5x10^-4 (243 and 223 before the tone estimate), 0 bit errors | `make test-top` (`reacq_pos`, `reacq_neg`) |
 | lock loss | a half-bit track-2 step at bit 300 of the second preamble with default noise: T2_LOCK falls 86 and 85 bits after the step at +5x10^-4 and -5x10^-4, LOCKLOSS set at the next mark | `make test-top` (`lock_loss_pos`, `lock_loss_neg`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
@@ -110,14 +110,14 @@ bits with the written ones.
 | timing loop | 372,000 intake cycles with TONE drawn per case (reset value, EN 0, LEN 0 and random fields), GEAR at its reset value, 0 mismatches with the model; `acq_max_gain` (every gain at 15) and `lock_rule_tone` alone, 0 mismatches; `tone_restart` alone differs from the model (known issues) | `make test-itr` |
 | reference model self-test | 2,092 checks, 0 failures, among them the slip spacing on free loop words and on a full-scale tone at every gain 15, the gear rule and the tone estimate against separate implementations, and WARM_PEN 0 against the earlier detector | `make test-model` |
 | formal proofs at reduced sizes | alignment FIFO, step FIFO, output stream, bank ownership, LMS window bank and LMS coefficient bank proved unbounded (abc pdr, k-induction); slip spacing of at least 64 track-1 bits, one slip per cycle, the sample step and the phase range of the NCO proved unbounded (k-induction) for every loop word; LMS updates of both banks and slips exactly 64 bits apart reached (covers, depth 60 and 48); 9 of 9 (`doc/formal.rst`) | `make formal` |
-| coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,320 of 1,334 (99.0%), branches 862 of 868 (99.3%), against 90%; 59 of 61 cover points hit, 2 listed as known misses | `make coverage` |
+| coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,419 of 1,444 (98.3%), branches 968 of 974 (99.4%), against 90%; 67 of 67 cover points hit | `make coverage` |
 | mutants, deliberate test bugs applied to copies | 32 rows: 23 killed, 7 proved equivalent (M18, M21, M22, M23, M30, M33, M35), 2 waived with reasons (M4, M27); M16 and M17 left the table with their lines | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of units alone (ports of a unit top at 200 ps), slow corner before placement, on the RTL before the loop, cross-track, due-rule, capture and known-data changes listed above, except where said | als_out 76,894 cells +510.3 ps, als_out_stream 39,736 +697.7 ps, als_itr 32,819 +209.0 ps, als_frm 66,473 +477.5 ps, als_csr 43,881 +796.6 ps, als_eq 112,338 +267.5 ps, als_eq_fir at 8 bits 15,616 +546.0 ps, als_det_unit 97,602 +334.8 ps, als_det_llr 20,114 +575.6 ps, als_nnp 451,227 +530.8 ps; als_frm with the cross-track term 82,335 cells +58.6 ps; on the final RTL: als_itr with the slip guard, the gears and the tone estimate 37,555 cells +235.1 ps (worst path from the tracking error to the integrator term), als_frm with the early decisions in the step records 39,256 cells +86.6 ps, als_itr_nco alone with the slip guard +841.0 ps | `make synth SYNTH_TOP=<unit>` |
 | synthesis of the full block with both passes and the noise predictor, before the capture SRAM and the split of the predictor's adder trees | 1,918,299 cells, 254,341 um2, worst setup slack +73.7 ps at the slow corner before placement, no negative slack; worst per unit: u_nnp +73.7 ps (product to adder-tree register), u_det2 +82.2 ps and u_det1 +87.2 ps (branch metric to ACS), u_eq +90.9 ps (LMS update), u_itr +109.8 ps (phase register), u_out +115.8 ps, u_frm +270.4 ps; 3 h 41 min on one core, 13.2 GB peak memory | `make synth` |
 | layout of als_out sub-units, WC and BC with reset timing, before the due-rule change and the spill flag of als_out_pack | als_out_scale (one of four, 800 cells): setup +576.0 / +1,106.8 ps, hold +32.8 / +39.7 ps; als_out_pack (one of two, 522 cells): setup +1,112.3 / +1,346.0 ps, hold +6.2 / +25.7 ps, recovery +1,440.4 / +1,498.7 ps, removal +21.8 / +33.3 ps; every net routed, 0 router DRC violations | `make pnr PNR_TOP=als_out_scale`, `make pnr PNR_TOP=als_out_pack` |
 | unit netlists in the top level, on the RTL before the changes listed above | the synthesized netlist of als_out (`zero_noise`), als_itr (`reads`), als_frm (`reads`) and als_csr (`regs`), each in place of its RTL, pass | `make netlist-test` |
 | unit netlists from X, on the same RTL | als_out, als_itr, als_frm, als_csr and als_eq netlists in Icarus with the RTL of the other units, every register from X: the nine control outputs known from the second reset cycle to 400 cycles after the release | `make netlist-reset` |
-| full `.ci/run` on a clean clone with an empty HOME | on the final design but for the mutant tables: lint, test (53 top-level tests, 49 pass, 4 known failures), elab, formal (7 of 7 proved) and coverage passed, and mutants-ci failed on two rows whose lines had gone or moved (M16, M32). After the table fix, `make mutants-ci` alone on a clean clone passed (32 rows, 23 killed). The run took 38 min 48 s on 8 cores shared with a synthesis, a layout and the long tests, so it says nothing of the 30-minute aim | `.ci/run` |
+| full `.ci/run` on a clean clone with an empty HOME | lint, test (58 top-level tests, 53 pass, 5 known failures; test-itr with one known failure), elab, formal (9 of 9 proved or reached), mutants-ci (32 rows, 23 killed, 7 proved equivalent, 2 waived) and coverage passed in 31 min 40 s on 8 cores, on the design of this README before its last edits of figures and known issues | `.ci/run` |
 
 The lock tests read the loop's phase register once per cycle, check that it equals the model's phase, and
 compare it with the channel's true relative phase. Lock time is the first bit of the read from which the
@@ -200,9 +200,6 @@ of a read only.
   checked only by assertions in `test-det` and every top-level test. The least step-buffer margin seen is
   6 steps at full arrival. The bound from pass 1 to pass 2, the LMS bank still being in use when an update
   lands, and the predictor's window have no proof.
-- Coverage: `step_fifo_high_water` and `step_fifo_overrun` are reached only by the long tests of `make
-  test-slip`, which `make coverage` does not run, and are listed as known misses (`dv/cov/cov_report.py
-  --list-missed` lists the lines and branches not covered).
 - `reset_traffic` spaces its reads 1,600 cycles apart, because reloading a bank with the perceptron after
   a reset takes about 1,400 cycles of APB writes.
 - Synthesis: the full-block figures come from `make synth` on an earlier design, before the capture SRAM,
