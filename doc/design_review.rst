@@ -417,10 +417,9 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - ACQ_LEN + LOCK_ON + PRE_DET / 2 must be at most 256, which leaves LOCK_ON tracking errors before the
        check after either start.
-     - ``acq_len_lock`` top-level test (fails, a known issue): at ACQ_LEN 184 the interval on the next
-       preamble moves the pulled-in loop about 0.15 bit off, the phase error is within 0.1 bit only from
-       preamble bit 485, and LOCKLOSS is set at the mark with the loop in phase, in the model as in the
-       RTL. The bound therefore does not cover a loop that the interval itself moves (X3)
+     - ``acq_len_lock`` top-level test at ACQ_LEN 184, the largest the bound allows: passes. Before the
+       crosstalk-free acquisition error (X3) the interval on the next preamble moved the pulled-in loop
+       about 0.15 bit off, and LOCKLOSS was set at the mark in the model as in the RTL
    * - D7
      - The interface held the lock count through an acquisition interval, but the first ten cycles of an
        interval apply the tracking errors of the cycles before it, which the architecture counts.
