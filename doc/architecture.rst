@@ -599,11 +599,14 @@ end. An estimate and its hold are made only when ``LEN >= 1`` and ``LEN + 14 <= 
 gives neither and the kick always ends inside the interval.
 
 The hold follows the intake cycle of each error: an error of cycle ``c`` is held when ``c - s'`` is at most
-``LEN + 13`` for the latest start ``s'`` at or before ``c``. A start in cycle ``s'`` cancels a block that
-has not ended (``s' <= b``) and an estimate in progress, and begins a new block. It cancels the kick of
-the block before only when ``s' <= b + 4``, because the loop learns of a start in stage 9 of its cycle,
-after the words of later kick cycles have been formed. A later start leaves both shares of that kick. A read start cancels every block, hold and kick of the read before, and a
-kick is applied only within the read that formed its block. Reset clears the sums, the hold and the kick.
+``LEN + 13`` for the latest start ``s'`` at or before ``c``. A framing start in cycle ``s'`` cancels a block
+that has not ended (``s' <= b``) and an estimate in progress, and begins a new block. It cancels the kick
+of the block before only when ``s' <= b + 4``, because the loop learns of a framing start in stage 9 of
+its cycle, after the words of later kick cycles have been formed. A later framing start leaves both
+shares of that kick. A read start is seen at the intake, so it cancels every block, hold and kick of the
+read before wherever it falls, also when a gap of a few cycles puts it between ``b + 5`` and the kick
+cycles. A kick share is applied only to a word of the read that formed its block. Reset clears the sums,
+the hold and the kick.
 
 The kick is added through the loop word, which the loop adds once per emitted track-2 sample. A slip in
 the four kick bits therefore adds one share of ``Kq`` (a track-2 slip) or drops one (a track-1 slip), so

@@ -12,7 +12,7 @@ way, which gave the D rows: D1 and D2 for the known-data count, D3 and D4 for th
 output, D5 to D7 for reacquisition and the lock count (K1, K2), and D8 to D10 for the cross-track
 part of the track-2 early decisions (X1), whose lock runs gave X2 and X3, W1 and W2 for the
 warm-ups that start from the early decisions, G1 for the slip guard of the timing loop, I1 to I3
-for the integrator with fraction bits and two tracking gears, and T1 to T11 for the preamble tone
+for the integrator with fraction bits and two tracking gears, and T1 to T12 for the preamble tone
 estimate. Each row gives the failing case, its
 severity, the fix now in the architecture manual, and the test or run that covers it. A test named here as
 planned has not been
@@ -589,11 +589,10 @@ written yet, and a row whose fix is open is listed in the README's known issues.
    * - T4
      - A kick already due landed inside the block of a restarted interval and moved the new estimate.
      - minor
-     - A start cancels a block that has not ended and an estimate in progress. It cancels the kick only
-       up to ``b + 4``, because the loop learns of a start in stage 9 of its cycle, after the words of
-       later kick cycles are formed.
-     - ``make test-model``, ``tone_restart`` in ``make test-itr`` (differs from the model in one
-       corner, known issues)
+     - A start cancels a block that has not ended and an estimate in progress. A framing start cancels
+       the kick only up to ``b + 4``, because the loop learns of it in stage 9 of its cycle, after the
+       words of later kick cycles are formed.
+     - ``make test-model``, ``tone_restart`` in ``make test-itr``
    * - T5
      - The hold did not say which errors it covers across a restart, so RTL and model could hold
        different cycles.
@@ -630,3 +629,13 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - minor
      - ``w = clamp((I >>> 8) + P + Kq)``, ``Kq = (-e) << 16``, and ``e`` takes 16 odd values up to 37.
      - ``make test-model`` (angle against a separate implementation on 200,000 vectors)
+   * - T12
+     - A read that ended between ``b + 3`` and ``b + 10``, with the next read starting by ``b + 12``,
+       put one or both kick shares into the first words of the next read in the RTL. The manual's rule
+       that a start after ``b + 4`` leaves the kick could be read as covering read starts, against the
+       rule that a read start cancels every kick of the read before.
+     - minor
+     - The b + 4 rule names framing starts only. The tone unit takes the read age at the intake and
+       drops a share unless its read started at or before ``b``.
+     - ``tone_read_gap`` and ``tone_restart`` in ``make test-itr`` (loop word of every read cycle
+       against the model), ``a_kick_in_read`` in the timing-loop checker

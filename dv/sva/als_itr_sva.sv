@@ -357,8 +357,23 @@ module als_itr_sva (
   a_kick_after_estimate :
   assert property (kick_out |-> $past(kick_go) || $past(kick_go, 2) && !$past(kick_cancel));
 
+  // cycles since the latest read start on the port, zero in its own cycle
+  int since_read_q;
+  int since_read;
+
+  always_comb since_read = read_start ? 0 : since_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_read_q <= 1 << 20;
+    else if (since_read < (1 << 20)) since_read_q <= since_read + 1;
+  end
+
+  // a share loads the word two intakes ahead, for a block that ended at least 13 intakes before it
+  a_kick_in_read :
+  assert property (kick_out |-> since_read >= 11);
+
   a_kick_two_cycles :
-  assert property (kick_go ##1 !kick_cancel |-> kick_out ##1 kick_out);
+  assert property (kick_go ##1 !kick_cancel && since_read >= 11 |-> kick_out ##1 (kick_out || read_start));
 
   a_kick_gate :
   assert property (kick_go |-> kick_level && (est_value < 0 ? -est_value : est_value) >= int'(tone_thr));
@@ -374,6 +389,9 @@ module als_itr_sva (
 
   c_kick_cancel :
   cover property (kick_cancel);
+
+  c_kick_stale :
+  cover property (kick_go ##1 !kick_cancel && since_read < 11);
 
   c_hold :
   cover property (hold && acq_mode);

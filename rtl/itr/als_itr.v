@@ -238,6 +238,8 @@ module als_itr (
   als_itr_tone u_tone (
       .clk               (clk),
       .rst_n             (rst_n),
+      .eq_xrd_i          (eq_xrd_i),
+      .eq_xsor_i         (eq_xsor_i),
       .itr_r1_s8_i       (itr_r1_o),
       .itr_r2_s8_i       (itr_r2_o),
       .itr_count_s8_i    (count_pipe[SLOT_DLY-1]),

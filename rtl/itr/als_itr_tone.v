@@ -2,6 +2,9 @@ module als_itr_tone (
     input wire clk,
     input wire rst_n,
 
+    input wire eq_xrd_i,
+    input wire eq_xsor_i,
+
     input wire [23:0] itr_r1_s8_i,
     input wire [23:0] itr_r2_s8_i,
     input wire [ 1:0] itr_count_s8_i,
@@ -39,6 +42,8 @@ module als_itr_tone (
   localparam [ACQ_W-1:0] SPAN_EXTRA = SPAN_LAST[ACQ_W-1:0];
   localparam signed [VW-1:0] LEVEL = ALS_TONE_LEVEL[VW-1:0];
   localparam [1:0] KICK_FIRST = ALS_TONE_KICK_CYCLES[1:0];
+  localparam integer FIRST_SHARE_AGE = ALS_TONE_DLY - 2;
+  localparam [AGE_W-1:0] SHARE_AGE = FIRST_SHARE_AGE[AGE_W-1:0];
   localparam signed [EW:0] ANGLE1 = 19;
   localparam signed [EW:0] ANGLE2 = 10;
   localparam signed [EW:0] ANGLE3 = 5;
@@ -245,6 +250,23 @@ module als_itr_tone (
   reg [1:0] kick_left_q;
   wire kick_cancel = kick_left_q == KICK_FIRST && cancel_s9;
 
+  // read age of the intake on the port
+  // A share loads the word of the intake two cycles after the one on the port, and a read start after
+  // b + 4 reaches stage 9 too late to cancel it. So a share also needs the read on the port to have
+  // started at or before b, which a gap of one cycle before the next read would otherwise break.
+  reg [AGE_W-1:0] port_age_q;
+  wire [AGE_W-1:0] port_age = eq_xrd_i && eq_xsor_i ? {AGE_W{1'b0}} : port_age_q;
+  wire [AGE_W-1:0] share_age = kick_left_q == KICK_FIRST ? SHARE_AGE : SHARE_AGE + 1'b1;
+  wire kick_stale = port_age < share_age;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_age_q <= AGE_MAX;
+    end else begin
+      port_age_q <= port_age == AGE_MAX ? AGE_MAX : port_age + 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kick_left_q        <= 2'd0;
@@ -259,6 +281,6 @@ module als_itr_tone (
     end
   end
 
-  assign itr_kick_s13_o = kick_left_q != 2'd0 && !kick_cancel;
+  assign itr_kick_s13_o = kick_left_q != 2'd0 && !kick_cancel && !kick_stale;
 
 endmodule
