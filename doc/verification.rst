@@ -33,8 +33,10 @@ Testbenches
      - ``dv/tb/nnp/nnp_tests.txt`` (``make test-nnp``)
    * - itr
      - the timing loop (als_itr)
-     - interpolated samples, kinds, bins and slips against the model, case by case
-     - cases inside the testbench; ``acq_max_gain`` runs alone (``make test-itr``)
+     - interpolated samples, kinds, bins, slips and the loop word of every read cycle after the first
+       against the model, case by case
+     - cases inside the testbench; ``acq_max_gain``, ``tone_restart`` and ``lock_rule_tone`` run alone
+       (``make test-itr``)
 
 ``make lock`` runs ``lock_pos`` and ``lock_neg``, one read of 8,000 data bits with the default noise from
 a random phase, ``lock_phase_pos`` and ``lock_phase_neg``, the same read from a set start phase, and

@@ -171,6 +171,7 @@ module als_itr_tb;
   int e_r1[][3];
   int e_r2[][3];
   int e_lock[];
+  int e_word[];
 
   int unsigned total_errors;
   int unsigned total_cycles;
@@ -250,6 +251,7 @@ module als_itr_tb;
     e_r1 = new[n];
     e_r2 = new[n];
     e_lock = new[n];
+    e_word = new[n];
 
     rng_state = longint'(tc.seed) * 64'd2654435761 + 64'd12345;
     bank = 0;
@@ -366,6 +368,7 @@ module als_itr_tb;
                         wrap_sample(x2_1), err & 2047, vld, kind, bin, count, r1, r2, lock);
       if (c < n && s_pre[c] != 0) als_mdl_itr_pre2(model);
       if (c < n) e_lock[c] = lock;
+      if (c < n) e_word[c] = als_mdl_itr_word(model);
       if (rd != 0) begin
         int word = als_mdl_itr_word(model);
         int tau = als_mdl_itr_tau(model);
@@ -529,6 +532,13 @@ module als_itr_tb;
       end
       c = t - PRE_LAT;
       pre2 = c >= 0 && c < n && s_pre[c] != 0;
+
+      // loop word of intake t, except in a read's first cycle, where the oscillator takes zero
+      if (t < n && t <= last_checked && s_rd[t] != 0 && s_sor[t] == 0 &&
+          int'(signed'(u_dut.w_s2)) != e_word[t])
+        fail($sformatf(
+             "%s c=%0d loop word %0d expected %0d", tc.name, t, int'(signed'(u_dut.w_s2)), e_word[t]
+             ));
       if (u_dut.u_loop.kick_apply) kicks++;
       @(negedge clk);
     end
@@ -800,6 +810,22 @@ module als_itr_tb;
       tc.tone = 32'h0410_0105;
       tc.want_kick = 1;
       tc.alone = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // Reads of 17 to 40 cycles one gap cycle apart, so that the next read starts from b + 3 to b + 26
+      // of the tone block b that each read start opens, among them b + 5 to b + 12, where only the read
+      // start itself can cancel the kick.
+      tc = base_case("tone_read_gap", seed + 20);
+      tc.samples = SRC_SINE;
+      tc.acq_len = 60;
+      tc.phase_step = 0.375;
+      tc.read_min = 17;
+      tc.read_max = 40;
+      tc.gap_min = 1;
+      tc.gap_max = 1;
+      tc.tone_random = 0;
+      tc.tone = 32'h0410_0105;
+      tc.want_kick = 1;
       if (selected(tc, only)) run_case(tc);
 
       // weak and strong tones with random TONE fields

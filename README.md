@@ -107,7 +107,7 @@ bits with the written ones.
 | fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 599/600 (-0.2%), 323/348 (-7.2%), 247/243 (+1.6%); track 2: 1,142/1,118 (+2.1%), 711/683 (+4.1%), 521/528 (-1.3%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` |
 | noise predictor | 19 of 19 own tests, 21 cycles from the window move to the output | `make test-nnp` |
 | detector pass | 13 of 13 own tests (`warm_start` among them, 1010 data that the samples cannot tell from 0101), 186 or 187 cycles from step in to LLR out at full arrival, by the window start rule of the architecture manual | `make test-det` |
-| timing loop | 372,000 intake cycles with TONE drawn per case (reset value, EN 0, LEN 0 and random fields), GEAR at its reset value, 0 mismatches with the model; `acq_max_gain` (every gain at 15) and `lock_rule_tone` alone, 0 mismatches; `tone_restart` alone differs from the model (known issues) | `make test-itr` |
+| timing loop | 396,000 intake cycles with TONE drawn per case (reset value, EN 0, LEN 0 and random fields), GEAR at its reset value, outputs and the loop word of every read cycle after the first against the model, 0 mismatches; `acq_max_gain` (every gain at 15), `tone_restart` (framing starts near tone blocks) and `lock_rule_tone` alone, 0 mismatches | `make test-itr` |
 | reference model self-test | 2,092 checks, 0 failures, among them the slip spacing on free loop words and on a full-scale tone at every gain 15, the gear rule and the tone estimate against separate implementations, and WARM_PEN 0 against the earlier detector | `make test-model` |
 | formal proofs at reduced sizes | alignment FIFO, step FIFO, output stream, bank ownership, LMS window bank and LMS coefficient bank proved unbounded (abc pdr, k-induction); slip spacing of at least 64 track-1 bits, one slip per cycle, the sample step and the phase range of the NCO proved unbounded (k-induction) for every loop word; LMS updates of both banks and slips exactly 64 bits apart reached (covers, depth 60 and 48); 9 of 9 (`doc/formal.rst`) | `make formal` |
 | coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,419 of 1,444 (98.3%), branches 968 of 974 (99.4%), against 90%; 67 of 67 cover points hit | `make coverage` |
@@ -158,9 +158,6 @@ of a read only.
   two bits and 12,350 later bits of the sector are wrong, in the model as in the RTL. In a model replay a
   burst of sigma 10 already adds a slip. Every written bit is not delivered exactly once under such a
   burst.
-- `tone_restart` (`make test-itr`, framing starts at random close to tone blocks): from intake cycle 3,779
-  of the case the loop word differs from the model's. Both cancel a kick only for a start up to 4 cycles
-  after the block, and the remaining corner was not analysed.
 - `make test-itr` runs GEAR at its reset value only. The top-level `config_values` writes another GEAR
   value and compares with the model. The gear count clears in every acquisition cycle in the RTL and restarts at an interval's end in the
   model. The two differ only where tracking errors of cycles before an interval shorter than 10 cycles
