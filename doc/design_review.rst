@@ -116,7 +116,7 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - Acquisition takes its error from a 3-tap pre-equalizer on the interpolated reader-2 samples with a
        loop delay of 10 cycles. Tracking uses y2 with a delay of 16 cycles and lower gains.
      - ``lock_pos`` and ``lock_neg`` top-level tests (one read with default noise at +5x10^-4 and
-       -5x10^-4 from a random phase, lock time and steady RMS phase error of the loop's phase register
+       -5x10^-4 from a random phase, lock time and steady RMS phase error of the loop's phase
        against the channel's true phase); ``make lock`` runs them on 12 seeds each
    * - R10
      - At zero offset with the phase parked on the wrap boundary, jitter crossed it back and forth and added

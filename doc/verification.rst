@@ -50,9 +50,12 @@ later-sector reads include seed 61 at +5x10^-4 and seeds 77 and 79 at -5x10^-4, 
 without the tone estimate and the crosstalk-free acquisition error showed T2_LOCK falling in a later
 preamble.
 
-Every read checks that the loop phase register equals the model's phase at the best lag on at least 95%
-of its cycles. It reports the lock time of the first sector from the read's start (the first bit from
-which the loop phase register stays within 0.1 bit of the channel's true phase) and of every later sector
+Every read takes the loop's phase of each cycle's first track-1 bit from the position of its partner
+sample and checks that it equals the model's phase in every cycle, at the lag of at most 48 cycles
+that gives the most equal cycles. The phase register alone cannot be compared so, because it holds
+the phase from before a track-2 slip on that bit. The read reports the lock time of the first sector
+from the read's start (the first bit from which the loop's phase stays within 0.1 bit of the channel's
+true phase) and of every later sector
 from its preamble's first bit, the steady RMS phase error after bit 400, and the falls of T2_LOCK after
 its first rise. The limits are 400 bits for every lock time, 0.04 bit for the steady RMS phase error of a
 read of one sector, and no fall. The summary ends with the worst case of
@@ -185,7 +188,7 @@ Top-level tests
        sector and track 2 delayed by half a bit from bit 16 of the third preamble. Exactly one acquisition
        interval of the loop must start in the third preamble after its first 64 bits and none from the
        missed sector's data, the third sector must lock within 400 preamble bits and be delivered with no bit
-       error, and the loop phase register must equal the model's phase on at least 95% of the read's cycles
+       error, and the loop's phase must equal the model's phase in every cycle of the read
    * - ``acq_len_lock``
      - two full sectors at zero noise and +5x10^-4 with ACQ_LEN 184, the largest that ACQ_LEN + LOCK_ON +
        PRE_DET / 2 <= 256 allows, and track 2 delayed by half a bit 400 bits before the end of the first

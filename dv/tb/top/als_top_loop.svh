@@ -7,8 +7,6 @@
   localparam longint LOOP_LATER_SECTORS = 2;
   localparam real LOOP_SETTLE = 0.1;
   localparam longint LOOP_DEADLINE_BITS = 400;
-  localparam int LOOP_ALIGN_LAG_MAX = 48;
-  localparam real LOOP_ALIGN_SHARE = 0.95;
 
   // ACQ_LEN at the largest value of ACQ_LEN + LOCK_ON + PRE_DET / 2 <= 256 with the default LOCK_ON and
   // PRE_DET, and a half-bit step this many bits before the end of the first data field
@@ -58,6 +56,7 @@
   longint loop_c0 = -1;
   longint loop_start_index = 0;
   longint loop_rtl_tau[$];
+  longint loop_rtl_register[$];
   bit loop_lock[$];
   int loop_model_tau[$];
 
@@ -208,7 +207,8 @@
       loop_c0 = cycle;
       loop_start_index = 2 * (ticks - chan_origin);
     end
-    loop_rtl_tau.push_back(longint'($signed(dut.u_itr.u_nco.tau_q)));
+    loop_rtl_tau.push_back(lane0_phase());
+    loop_rtl_register.push_back(longint'($signed(dut.u_itr.u_nco.tau_q)));
     loop_lock.push_back(dut.itr_lock === 1'b1);
     if (dut.u_itr.u_als_itr_sva.acq_mode === 1'b1 && !acq_previous) begin
       acq_starts.push_back(cycle);
@@ -283,6 +283,8 @@
     longint cycles = longint'(loop_rtl_tau.size());
     longint best_lag = -1;
     longint best_hits = -1;
+    longint register_lag = -1;
+    longint register_hits = -1;
     real phase_error[$];
     string figures = "";
     longint worst_later = 0;
@@ -291,32 +293,19 @@
     longint fall_bits = -1;
     real first_fall = -1.0;
     string fall_place = "none";
-    longint differ_first = -1;
-    longint differ_last = -1;
     if (!loop_test) return;
 
-    // the register is taken at the lag at which it equals the model's lane-0 phase
-    for (longint lag = 0; lag <= longint'(LOOP_ALIGN_LAG_MAX); lag++) begin
-      longint hits = 0;
-      for (longint index = 0; index + lag < cycles && 2 * index < longint'(loop_model_tau.size()); index++)
-        if (loop_rtl_tau[index+lag] == longint'(loop_model_tau[2*index])) hits++;
-      if (hits > best_hits) begin
-        best_hits = hits;
-        best_lag  = lag;
-      end
-    end
-    if (real'(best_hits) < LOOP_ALIGN_SHARE * real'(cycles - best_lag)) begin
-      fail($sformatf("loop phase register equals the model's phase on %0d of %0d cycles at best",
-                     best_hits, cycles - best_lag));
+    // the lane-0 phase is taken at the lag at which it equals the model's, and must equal it from there
+    phase_alignment(loop_rtl_tau, loop_model_tau, best_lag, best_hits);
+    phase_alignment(loop_rtl_register, loop_model_tau, register_lag, register_hits);
+    if (best_hits != cycles - best_lag) begin
+      fail($sformatf("loop phase equals the model's lane-0 phase on %0d of %0d cycles at best (lag %0d)",
+                     best_hits, cycles - best_lag, best_lag));
       return;
     end
     for (longint index = 0; index + best_lag < cycles; index++) begin
       real tau = real'(loop_rtl_tau[index+best_lag]) / real'(longint'(1) << 24);
       phase_error.push_back(loop_wrap(tau - als_chan_true_tau(chan, loop_start_index + 2 * index)));
-      if (2 * index < longint'(loop_model_tau.size()) && loop_rtl_tau[index+best_lag] != longint'(loop_model_tau[2*index])) begin
-        if (differ_first < 0) differ_first = index;
-        differ_last = index;
-      end
     end
 
     // lock time of each sector from its preamble's start, the first from the read's start
@@ -367,7 +356,7 @@
         fail($sformatf("T2_LOCK fell %0d bits after the phase step, bound %0d", fall_bits, LOOP_LOSS_BOUND_BITS));
     end
     note = $sformatf(
-        "%s, LOCK sector_lock_bits%s later_bits=%0d t2_lock_bits=%0d t2_lock_drops=%0d first_fall=%s loss_fall_bits=%0d lag=%0d model_equal=%0d/%0d differ=%0d..%0d surplus=%0d",
+        "%s, LOCK sector_lock_bits%s later_bits=%0d t2_lock_bits=%0d t2_lock_drops=%0d first_fall=%s loss_fall_bits=%0d lag=%0d model_equal=%0d/%0d register_equal=%0d/%0d surplus=%0d",
         note,
         figures,
         worst_later,
@@ -378,8 +367,8 @@
         best_lag,
         best_hits,
         cycles - best_lag,
-        differ_first,
-        differ_last,
+        register_hits,
+        longint'(loop_rtl_register.size()) - register_lag,
         channel_surplus(loop_start_index, loop_start_index + 2 * cycles)
     );
     if (loop_after_miss) check_after_miss();

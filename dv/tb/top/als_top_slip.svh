@@ -16,7 +16,6 @@
   localparam int LOCK_READ_BITS = 8000;
   localparam int TAU_FRAC = 24;
   localparam int ALIGN_LAG_MAX = 48;
-  localparam real ALIGN_SHARE = 0.95;
   localparam real SETTLE_BOUND = 0.1;
 
   // Reads holding an exact number of slips: the limit of 320, and one surplus step more than the 169
@@ -83,6 +82,7 @@
   real phase_error[$];
   int model_tau[$];
   longint rtl_tau[$];
+  longint rtl_register[$];
   longint lock_cycle = -1;
   longint lock_losses = 0;
   bit lock_seen = 0;
@@ -634,6 +634,35 @@
     );
   endtask
 
+  // Phase of each cycle's first track-1 bit, from the position of its partner sample. After a track-2 slip
+  // on lane 0 the partner is the cycle's second sample, while the phase register still holds the phase
+  // from before the slip, about one bit higher.
+  function automatic longint lane0_phase();
+`ifdef ALS_GATES_ITR
+    $fatal(1, "the sample positions of the loop are not visible in a netlist of als_itr");
+    return 0;
+`else
+    logic [27:0] position = dut.u_itr.pick_s4[0] ? dut.u_itr.pos_s4[55:28] : dut.u_itr.pos_s4[27:0];
+    return -longint'($signed(position));
+`endif
+  endfunction
+
+  // lag of an rtl phase record behind the model's lane-0 phases, where most of its cycles equal them
+  function automatic void phase_alignment(ref longint record[$], ref int model[$], output longint best_lag,
+                                          output longint best_hits);
+    best_lag  = -1;
+    best_hits = -1;
+    for (longint lag = 0; lag <= longint'(ALIGN_LAG_MAX); lag++) begin
+      longint hits = 0;
+      for (longint index = 0; index + lag < longint'(record.size()) && 2 * index < longint'(model.size()); index++)
+        if (record[index+lag] == longint'(model[2*index])) hits++;
+      if (hits > best_hits) begin
+        best_hits = hits;
+        best_lag  = lag;
+      end
+    end
+  endfunction
+
   // phase of the rtl's loop against the true relative phase, lane 0 of every read cycle
   task automatic lock_sample();
     int tau = 0;
@@ -647,7 +676,8 @@
 `ifdef ALS_GATES_ITR
     $fatal(1, "the loop phase register is not visible in a netlist of als_itr");
 `else
-    rtl_tau.push_back(longint'($signed(dut.u_itr.u_nco.tau_q)));
+    rtl_tau.push_back(lane0_phase());
+    rtl_register.push_back(longint'($signed(dut.u_itr.u_nco.tau_q)));
 `endif
     if (dut.itr_lock === 1'b1 && !lock_seen) begin
       lock_seen  = 1;
@@ -678,11 +708,13 @@
     return centre - period * $floor(centre / period);
   endfunction
 
-  // The model's phase of every track-1 bit is bit-exact, so the register is taken at the lag at which it
-  // equals the model's lane-0 phase, which also proves the probe reads the loop's phase.
+  // The model's phase of every track-1 bit is bit-exact, so the rtl's lane-0 phase is taken at the lag at
+  // which it equals the model's, and it must equal it in every cycle from there.
   task automatic check_lock();
     longint best_lag = -1;
     longint best_hits = -1;
+    longint register_lag = -1;
+    longint register_hits = -1;
     longint cycles = longint'(rtl_tau.size());
     longint lock_bits = 0;
     longint flag_bits = 0;
@@ -691,17 +723,10 @@
     longint count = 0;
     real worst = 0.0;
     real rms = 0.0;
-    for (longint lag = 0; lag <= longint'(ALIGN_LAG_MAX); lag++) begin
-      longint hits = 0;
-      for (longint index = 0; index + lag < cycles && 2 * index < longint'(model_tau.size()); index++)
-        if (rtl_tau[index+lag] == longint'(model_tau[2*index])) hits++;
-      if (hits > best_hits) begin
-        best_hits = hits;
-        best_lag = lag;
-      end
-    end
-    if (real'(best_hits) < ALIGN_SHARE * real'(cycles - best_lag)) begin
-      fail($sformatf("loop phase register equals the model's phase on %0d of %0d cycles at best (lag %0d)",
+    phase_alignment(rtl_tau, model_tau, best_lag, best_hits);
+    phase_alignment(rtl_register, model_tau, register_lag, register_hits);
+    if (best_hits != cycles - best_lag) begin
+      fail($sformatf("loop phase equals the model's lane-0 phase on %0d of %0d cycles at best (lag %0d)",
                      best_hits, cycles - best_lag, best_lag));
       return;
     end
@@ -742,7 +767,7 @@
     if (rms > RMS_LIMIT) fail($sformatf("steady rms phase error %.4f bit above %.2f", rms, RMS_LIMIT));
     if (lock_losses != 0) fail($sformatf("T2_LOCK fell %0d times after its first rise", lock_losses));
     note = $sformatf(
-        "%s, LOCK start_error=%.4f lock_bits=%0d rms=%.4f mean=%.4f peak=%.4f samples=%0d lag=%0d model_equal=%0d/%0d t2_lock_bits=%0d t2_lock_drops=%0d t2_locked=%0d/%0d",
+        "%s, LOCK start_error=%.4f lock_bits=%0d rms=%.4f mean=%.4f peak=%.4f samples=%0d lag=%0d model_equal=%0d/%0d register_equal=%0d/%0d t2_lock_bits=%0d t2_lock_drops=%0d t2_locked=%0d/%0d",
         note,
         phase_error[0],
         lock_bits,
@@ -753,6 +778,8 @@
         best_lag,
         best_hits,
         cycles - best_lag,
+        register_hits,
+        longint'(rtl_register.size()) - register_lag,
         flag_bits,
         lock_losses,
         locked_cycles,

@@ -119,8 +119,10 @@ bits with the written ones.
 | unit netlists from X, on the same RTL | als_out, als_itr, als_frm, als_csr and als_eq netlists in Icarus with the RTL of the other units, every register from X: the nine control outputs known from the second reset cycle to 400 cycles after the release | `make netlist-reset` |
 | full `.ci/run` on a clean clone with an empty HOME | lint, test (58 top-level tests, 53 pass, 5 known failures; test-itr with one known failure), elab, formal (9 of 9 proved or reached), mutants-ci (32 rows, 23 killed, 7 proved equivalent, 2 waived) and coverage passed in 31 min 40 s on 8 cores, on the design of this README before its last edits of figures and known issues | `.ci/run` |
 
-The lock tests read the loop's phase register once per cycle, check that it equals the model's phase, and
-compare it with the channel's true relative phase. Lock time is the first bit of the read from which the
+The lock tests take the phase of each cycle's first track-1 bit from the position of its partner sample,
+check that it equals the model's phase in every cycle of the read, and compare it with the channel's true
+relative phase. The phase register itself holds the phase before a slip, so it is one bit off the model's
+phase in each cycle whose first bit takes a track-2 slip. Lock time is the first bit of the read from which the
 phase error stays within 0.1 bit to the end of the read, and the steady window runs from bit 400 of the
 read to its end. Each read holds a 512-bit preamble, the sync mark and 8,000 data bits. The later sectors
 of `lock_later_pos` and `lock_later_neg` are timed from their own preamble's first bit.
@@ -173,8 +175,6 @@ of a read only.
   no pass-2 reference for that pattern.
 - CROSS of TONE (4/16) matches the default test channel. Other heads need it written, and the strong
   crosstalk bank was not run with the tone estimate in the lock tests.
-- The lock tests compare the loop's phase register with the model's at the best lag on at least 95% of
-  cycles, not on every cycle. At +5x10^-4 up to 33 of about 56,000 cycles differ, not analysed.
 - The lock count cannot see a reader whose samples stick at a constant, because the tracking error is then
   about zero. The loss tests use a phase step instead.
 - The track-1 slicer has no cross-track term, because it would need track-2 decisions of the same or the
