@@ -599,6 +599,52 @@ module als_itr_tb;
     return tc;
   endfunction
 
+  function automatic case_t sine_case(string name, int seed, real offset, int acq_len);
+    case_t tc = base_case(name, seed);
+    tc.samples = SRC_SINE;
+    tc.offset  = offset;
+    tc.acq_len = acq_len;
+    return tc;
+  endfunction
+
+  // tracking from a closed synthetic detector, after short intervals at low acquisition gains
+  function automatic case_t closed_case(string name, int seed, real offset, int acq_len);
+    case_t tc = base_case(name, seed);
+    tc.ted = TED_CLOSED;
+    tc.ted_span = 256;
+    tc.offset = offset;
+    tc.acq_len = acq_len;
+    tc.acq_kp = 6;
+    tc.acq_ki = 0;
+    tc.want_lock = 1;
+    return tc;
+  endfunction
+
+  // lock count near both thresholds, with intervals holding it
+  function automatic case_t lock_rule_case(string name, int seed);
+    case_t tc = base_case(name, seed);
+    tc.ted = TED_RANDOM;
+    tc.ted_span = 56;
+    tc.acq_len = 30;
+    tc.pre_per_mille = 6;
+    tc.lock = 32'h1428_0630;
+    tc.read_min = 500;
+    tc.read_max = 2500;
+    tc.want_lock = 1;
+    tc.tone_random = 0;
+    return tc;
+  endfunction
+
+  // THR 1 and LEN 16, so that every block of the tone kicks
+  function automatic case_t kick_case(string name, int seed, real offset);
+    case_t tc = sine_case(name, seed, offset, 60);
+    tc.phase_step = 0.375;
+    tc.tone_random = 0;
+    tc.tone = 32'h0410_0105;
+    tc.want_kick = 1;
+    return tc;
+  endfunction
+
   // every case runs once per round with its own seed; a case marked alone runs only when named
   function automatic bit selected(case_t tc, string only);
     return only == tc.name || (only == "" && tc.alone == 0);
@@ -618,24 +664,15 @@ module als_itr_tb;
       seed = 1000 * round;
 
       // acquisition on a preamble-like tone with a frequency ramp, both signs
-      tc = base_case("acq_tone_fast", seed + 1);
-      tc.samples = SRC_SINE;
-      tc.offset = 3.0e-3;
-      tc.acq_len = 1023;
+      tc = sine_case("acq_tone_fast", seed + 1, 3.0e-3, 1023);
       tc.want_slip2 = 1;
       if (selected(tc, only)) run_case(tc);
 
-      tc = base_case("acq_tone_slow", seed + 2);
-      tc.samples = SRC_SINE;
-      tc.offset = -3.0e-3;
-      tc.acq_len = 1023;
+      tc = sine_case("acq_tone_slow", seed + 2, -3.0e-3, 1023);
       tc.want_slip1 = 1;
       if (selected(tc, only)) run_case(tc);
 
-      tc = base_case("acq_tone_preeq", seed + 3);
-      tc.samples = SRC_SINE;
-      tc.offset = 1.5e-3;
-      tc.acq_len = 1023;
+      tc = sine_case("acq_tone_preeq", seed + 3, 1.5e-3, 1023);
       tc.preeq = 32'h00F0_3A10;
       if (selected(tc, only)) run_case(tc);
 
@@ -649,30 +686,16 @@ module als_itr_tb;
       if (selected(tc, only)) run_case(tc);
 
       // tracking from a closed synthetic detector, both offset signs
-      tc = base_case("trk_closed_fast", seed + 5);
-      tc.ted = TED_CLOSED;
-      tc.ted_span = 256;
-      tc.offset = 4.0e-3;
-      tc.acq_len = 40;
-      tc.acq_kp = 6;
-      tc.acq_ki = 0;
+      tc = closed_case("trk_closed_fast", seed + 5, 4.0e-3, 40);
       tc.outlier_per_mille = 2;
       tc.vld_drop_per_mille = 20;
       tc.want_slip2 = 1;
-      tc.want_lock = 1;
       if (selected(tc, only)) run_case(tc);
 
-      tc = base_case("trk_closed_slow", seed + 6);
-      tc.ted = TED_CLOSED;
-      tc.ted_span = 256;
-      tc.offset = -4.0e-3;
-      tc.acq_len = 40;
-      tc.acq_kp = 6;
-      tc.acq_ki = 0;
+      tc = closed_case("trk_closed_slow", seed + 6, -4.0e-3, 40);
       tc.outlier_per_mille = 2;
       tc.vld_drop_per_mille = 20;
       tc.want_slip1 = 1;
-      tc.want_lock = 1;
       if (selected(tc, only)) run_case(tc);
 
       // open-loop random tracking errors, no acquisition at all
@@ -689,15 +712,8 @@ module als_itr_tb;
       if (selected(tc, only)) run_case(tc);
 
       // acquisition restarted from the framing within reads, tracking in between
-      tc = base_case("reacq_closed", seed + 14);
-      tc.ted = TED_CLOSED;
-      tc.ted_span = 256;
-      tc.offset = 2.0e-3;
-      tc.acq_len = 75;
-      tc.acq_kp = 6;
-      tc.acq_ki = 0;
+      tc = closed_case("reacq_closed", seed + 14, 2.0e-3, 75);
       tc.pre_per_mille = 4;
-      tc.want_lock = 1;
       if (selected(tc, only)) run_case(tc);
 
       // starts close together, so that intervals restart and error modes meet at both ends
@@ -715,31 +731,12 @@ module als_itr_tb;
       tc.want_lock = 1;
       if (selected(tc, only)) run_case(tc);
 
-      // lock count near both thresholds, with intervals holding it
-      tc = base_case("lock_rule", seed + 16);
-      tc.ted = TED_RANDOM;
-      tc.ted_span = 56;
-      tc.acq_len = 30;
-      tc.pre_per_mille = 6;
-      tc.lock = 32'h1428_0630;
-      tc.read_min = 500;
-      tc.read_max = 2500;
-      tc.want_lock = 1;
-      tc.tone_random = 0;
+      tc = lock_rule_case("lock_rule", seed + 16);
       tc.tone = TONE_RESET & ~32'h1;
       if (selected(tc, only)) run_case(tc);
 
       // the same with the tone estimate on, where starts land between the block and the kick
-      tc = base_case("lock_rule_tone", seed + 16);
-      tc.ted = TED_RANDOM;
-      tc.ted_span = 56;
-      tc.acq_len = 30;
-      tc.pre_per_mille = 6;
-      tc.lock = 32'h1428_0630;
-      tc.read_min = 500;
-      tc.read_max = 2500;
-      tc.want_lock = 1;
-      tc.tone_random = 0;
+      tc = lock_rule_case("lock_rule_tone", seed + 16);
       tc.alone = 1;
       if (selected(tc, only)) run_case(tc);
 
@@ -784,10 +781,7 @@ module als_itr_tb;
       if (selected(tc, only)) run_case(tc);
 
       // preamble tone at a half-bit step every read start, at the reset TONE
-      tc = base_case("tone_kick", seed + 17);
-      tc.samples = SRC_SINE;
-      tc.offset = 5.0e-4;
-      tc.acq_len = 75;
+      tc = sine_case("tone_kick", seed + 17, 5.0e-4, 75);
       tc.phase_step = 0.5;
       tc.read_min = 150;
       tc.read_max = 400;
@@ -796,44 +790,28 @@ module als_itr_tb;
       if (selected(tc, only)) run_case(tc);
 
       // framing starts close together, across blocks, estimates and kicks
-      tc = base_case("tone_restart", seed + 18);
-      tc.samples = SRC_SINE;
-      tc.offset = -1.0e-3;
-      tc.acq_len = 60;
-      tc.phase_step = 0.375;
+      tc = kick_case("tone_restart", seed + 18, -1.0e-3);
       tc.ted = TED_RANDOM;
       tc.ted_span = 30;
       tc.pre_per_mille = 40;
       tc.read_min = 200;
       tc.read_max = 700;
-      tc.tone_random = 0;
-      tc.tone = 32'h0410_0105;
-      tc.want_kick = 1;
       tc.alone = 1;
       if (selected(tc, only)) run_case(tc);
 
       // Reads of 17 to 40 cycles one gap cycle apart, so that the next read starts from b + 3 to b + 26
       // of the tone block b that each read start opens, among them b + 5 to b + 12, where only the read
       // start itself can cancel the kick.
-      tc = base_case("tone_read_gap", seed + 20);
-      tc.samples = SRC_SINE;
-      tc.acq_len = 60;
-      tc.phase_step = 0.375;
+      tc = kick_case("tone_read_gap", seed + 20, 0.0);
       tc.read_min = 17;
       tc.read_max = 40;
       tc.gap_min = 1;
       tc.gap_max = 1;
-      tc.tone_random = 0;
-      tc.tone = 32'h0410_0105;
-      tc.want_kick = 1;
       if (selected(tc, only)) run_case(tc);
 
       // weak and strong tones with random TONE fields
-      tc = base_case("tone_fields", seed + 19);
-      tc.samples = SRC_SINE;
+      tc = sine_case("tone_fields", seed + 19, 2.0e-4, 50);
       tc.amplitude = (round % 2) != 0 ? 3.0 : 55.0;
-      tc.offset = 2.0e-4;
-      tc.acq_len = 50;
       tc.phase_step = 0.25;
       tc.pre_per_mille = 5;
       tc.read_min = 100;
@@ -842,13 +820,10 @@ module als_itr_tb;
 
       // Largest acquisition gains, track 2 stepped by half a bit at every read start. It runs alone,
       // because a failed bound assertion stops the simulation.
-      tc = base_case("acq_max_gain", seed + 13);
-      tc.samples = SRC_SINE;
+      tc = sine_case("acq_max_gain", seed + 13, 5.0e-4, 1023);
       tc.amplitude = 61.0;
-      tc.offset = 5.0e-4;
       tc.acq_kp = 15;
       tc.acq_ki = 15;
-      tc.acq_len = 1023;
       tc.phase_step = 0.5;
       tc.read_min = 200;
       tc.read_max = 600;
@@ -857,9 +832,7 @@ module als_itr_tb;
       if (selected(tc, only)) run_case(tc);
 
       // reset in the middle of a read, then a fresh unit
-      tc = base_case("reset_mid_read", seed + 10);
-      tc.samples = SRC_SINE;
-      tc.offset = 2.0e-3;
+      tc = sine_case("reset_mid_read", seed + 10, 2.0e-3, 200);
       tc.read_min = 3000;
       tc.read_max = 3000;
       tc.gap_min = 4;
@@ -868,9 +841,7 @@ module als_itr_tb;
       tc.reset_at = 1500;
       if (selected(tc, only)) run_case(tc);
 
-      tc = base_case("after_reset", seed + 11);
-      tc.samples = SRC_SINE;
-      tc.offset = -2.0e-3;
+      tc = sine_case("after_reset", seed + 11, -2.0e-3, 200);
       tc.read_min = 1500;
       tc.read_max = 2500;
       tc.gap_min = 0;
