@@ -253,7 +253,7 @@ module als_itr_tone (
   // read age of the intake on the port
   // A share loads the word of the intake two cycles after the one on the port, and a read start after
   // b + 4 reaches stage 9 too late to cancel it. So a share also needs the read on the port to have
-  // started at or before b, which a gap of one cycle before the next read would otherwise break.
+  // started at or before b, or a short gap would let it into the next read.
   reg [AGE_W-1:0] port_age_q;
   wire [AGE_W-1:0] port_age = eq_xrd_i && eq_xsor_i ? {AGE_W{1'b0}} : port_age_q;
   wire [AGE_W-1:0] share_age = kick_left_q == KICK_FIRST ? SHARE_AGE : SHARE_AGE + 1'b1;
