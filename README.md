@@ -91,7 +91,7 @@ bits with the written ones.
 | back-to-back reads at the minimum read-gate gap | six reads of 2,000 data bits with gaps of 51 cycles; two reads of 16 full sectors and one of one sector at +5x10^-4, each after the minimum gap, 0 bit errors, no late or overrun bit | `make test-top` (`reads_min_gap`), `make test-slip` (`reads_limit_gap`) |
 | a read past the limit | 28 full sectors in one read at +5x10^-4, then one sector: late track-1 beats, the step FIFO overruns in the 27th sector of both tracks, which ends truncated with tlast on the last bit of the overrunning cycle, the rest of the read is dropped and the next read is delivered whole; every beat, tlast, departure cycle, pass-1 step and sticky bit equals the model's, which times each pass by the window start rule of the architecture manual ; one read holding 338 track-2 slips, one past the limit at its issue parity: the first late track-1 beat comes after the 338th slip, 372 late beats, every departure equal to the model's | `make test-slip` (`read_past_limit`, `read_late`, `read_over_budget`) |
 | a read at exactly the read-length limit | one read of full sectors and a shorter last one holding exactly 320 track-2 slips at +5x10^-4, then one sector after a 210-cycle gap: 666,747 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, no late or overrun bit, largest LLR latency 590 and 600; the same with exactly 320 track-1 slips at -5x10^-4 and a 50-cycle gap: 667,387 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, largest LLR latency 590 and 590 | `make test-slip` (`read_at_limit`, `read_at_limit_neg`) |
-| track-2 lock, 45 first-sector reads with default noise (24 from random phases on 12 seeds at each of +5x10^-4 and -5x10^-4, 21 from set start errors of 0 to 0.875 bit, exactly 0.5 among them) and nine three-sector reads (seeds 61, 77 and 79 among them) | worst lock time 262 bits against 400, worst steady RMS phase error 0.0260 bit against 0.04, later sectors locked from their first preamble bit, no fall of T2_LOCK after its first rise in any of the 54 reads | `make lock` |
+| track-2 lock, 45 first-sector reads with default noise (24 from random phases on 12 seeds at each of +5x10^-4 and -5x10^-4, 21 from set start errors of 0 to 0.875 bit, exactly 0.5 among them) and nine three-sector reads (seeds 61, 77 and 79 among them) | worst lock time 262 bits against 400, worst steady RMS phase error 0.0260 bit against 0.04, later sectors locked from their first preamble bit, no fall of T2_LOCK after its first rise in any of the 54 reads, the loop's lane-0 phase equal to the model's in every cycle of every read | `make lock` |
 | lock from phase errors near half a bit, bit-exact model | read starts and track-2 phase steps at bit 16 of a second preamble, errors 0.375 to 0.625 bit, 32 seeds each at +5x10^-4 and -5x10^-4 (640 reads): no read over 400 bits, worst lock 209 bits, worst steady RMS 0.0343 bit; without the tone estimate 6 of the 640 took more than 400 bits (worst 608) | `make loop-hangup` |
 | reacquisition | three full sectors at zero noise, track 2 delayed by half a bit from bit 16 of the third preamble: the third sector within 0.1 bit of the true phase from preamble bit 77 at +5x10^-4 and at -5x10^-4 (243 and 223 before the tone estimate), 0 bit errors | `make test-top` (`reacq_pos`, `reacq_neg`) |
 | lock loss | a half-bit track-2 step at bit 300 of the second preamble with default noise: T2_LOCK falls 86 and 85 bits after the step at +5x10^-4 and -5x10^-4, LOCKLOSS set at the next mark | `make test-top` (`lock_loss_pos`, `lock_loss_neg`) |
@@ -107,7 +107,7 @@ bits with the written ones.
 | fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 599/600 (-0.2%), 323/348 (-7.2%), 247/243 (+1.6%); track 2: 1,142/1,118 (+2.1%), 711/683 (+4.1%), 521/528 (-1.3%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` |
 | noise predictor | 19 of 19 own tests, 21 cycles from the window move to the output | `make test-nnp` |
 | detector pass | 13 of 13 own tests (`warm_start` among them, 1010 data that the samples cannot tell from 0101), 186 or 187 cycles from step in to LLR out at full arrival, by the window start rule of the architecture manual | `make test-det` |
-| timing loop | 372,000 intake cycles with TONE drawn per case (reset value, EN 0, LEN 0 and random fields), GEAR at its reset value, 0 mismatches with the model; `acq_max_gain` (every gain at 15) and `lock_rule_tone` alone, 0 mismatches; `tone_restart` alone differs from the model (known issues) | `make test-itr` |
+| timing loop | 396,000 intake cycles with TONE drawn per case (reset value, EN 0, LEN 0 and random fields), GEAR at its reset value, outputs and the loop word of every read cycle after the first against the model, 0 mismatches; `acq_max_gain` (every gain at 15), `tone_restart` (framing starts near tone blocks) and `lock_rule_tone` alone, 0 mismatches | `make test-itr` |
 | reference model self-test | 2,092 checks, 0 failures, among them the slip spacing on free loop words and on a full-scale tone at every gain 15, the gear rule and the tone estimate against separate implementations, and WARM_PEN 0 against the earlier detector | `make test-model` |
 | formal proofs at reduced sizes | alignment FIFO, step FIFO, output stream, bank ownership, LMS window bank and LMS coefficient bank proved unbounded (abc pdr, k-induction); slip spacing of at least 64 track-1 bits, one slip per cycle, the sample step and the phase range of the NCO proved unbounded (k-induction) for every loop word; LMS updates of both banks and slips exactly 64 bits apart reached (covers, depth 60 and 48); 9 of 9 (`doc/formal.rst`) | `make formal` |
 | coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,419 of 1,444 (98.3%), branches 968 of 974 (99.4%), against 90%; 67 of 67 cover points hit | `make coverage` |
@@ -119,8 +119,10 @@ bits with the written ones.
 | unit netlists from X, on the same RTL | als_out, als_itr, als_frm, als_csr and als_eq netlists in Icarus with the RTL of the other units, every register from X: the nine control outputs known from the second reset cycle to 400 cycles after the release | `make netlist-reset` |
 | full `.ci/run` on a clean clone with an empty HOME | lint, test (58 top-level tests, 53 pass, 5 known failures; test-itr with one known failure), elab, formal (9 of 9 proved or reached), mutants-ci (32 rows, 23 killed, 7 proved equivalent, 2 waived) and coverage passed in 31 min 40 s on 8 cores, on the design of this README before its last edits of figures and known issues | `.ci/run` |
 
-The lock tests read the loop's phase register once per cycle, check that it equals the model's phase, and
-compare it with the channel's true relative phase. Lock time is the first bit of the read from which the
+The lock tests take the phase of each cycle's first track-1 bit from the position of its partner sample,
+check that it equals the model's phase in every cycle of the read, and compare it with the channel's true
+relative phase. The phase register itself holds the phase before a slip, so it is one bit off the model's
+phase in each cycle whose first bit takes a track-2 slip. Lock time is the first bit of the read from which the
 phase error stays within 0.1 bit to the end of the read, and the steady window runs from bit 400 of the
 read to its end. Each read holds a 512-bit preamble, the sync mark and 8,000 data bits. The later sectors
 of `lock_later_pos` and `lock_later_neg` are timed from their own preamble's first bit.
@@ -158,9 +160,6 @@ of a read only.
   two bits and 12,350 later bits of the sector are wrong, in the model as in the RTL. In a model replay a
   burst of sigma 10 already adds a slip. Every written bit is not delivered exactly once under such a
   burst.
-- `tone_restart` (`make test-itr`, framing starts at random close to tone blocks): from intake cycle 3,779
-  of the case the loop word differs from the model's. Both cancel a kick only for a start up to 4 cycles
-  after the block, and the remaining corner was not analysed.
 - `make test-itr` runs GEAR at its reset value only. The top-level `config_values` writes another GEAR
   value and compares with the model. The gear count clears in every acquisition cycle in the RTL and restarts at an interval's end in the
   model. The two differ only where tracking errors of cycles before an interval shorter than 10 cycles
@@ -176,8 +175,6 @@ of a read only.
   no pass-2 reference for that pattern.
 - CROSS of TONE (4/16) matches the default test channel. Other heads need it written, and the strong
   crosstalk bank was not run with the tone estimate in the lock tests.
-- The lock tests compare the loop's phase register with the model's at the best lag on at least 95% of
-  cycles, not on every cycle. At +5x10^-4 up to 33 of about 56,000 cycles differ, not analysed.
 - The lock count cannot see a reader whose samples stick at a constant, because the tracking error is then
   about zero. The loss tests use a phase step instead.
 - The track-1 slicer has no cross-track term, because it would need track-2 decisions of the same or the
