@@ -371,6 +371,11 @@ int als_mdl_spread_max(void *h)
     return m->spread_errors ? -m->spread_max - 1 : m->spread_max;
 }
 
+int als_mdl_read_ends(void *h, int kind)
+{
+    return kind >= 0 && kind < 4 ? (int)((als_model_t *)h)->read_ends[kind] : 0;
+}
+
 int als_mdl_sticky(void *h)
 {
     uint32_t value;

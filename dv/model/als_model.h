@@ -47,6 +47,9 @@ int als_mdl_apb_write_strb_err(void *m, int addr, int strobe);
 int als_mdl_cycle_count(void *m);
 int als_mdl_spread_max(void *m);
 int als_mdl_sticky(void *m);
+/* reads ended so far by kind: 0 closing step alone, 1 tail slip2 step, 2 bit N - 6 formed as a slip1
+   step, 3 ended by an overrun (also counted by its kind) */
+int als_mdl_read_ends(void *m, int kind);
 int als_mdl_frame_state(void *m, int track);
 /* -1 while a swap waits on a drain whose end the model cannot time; samples of those cycles carry
    a bank bit the model does not predict */

@@ -40,6 +40,7 @@ import "DPI-C" function int als_mdl_apb_write_strb_err(input chandle m, input in
 import "DPI-C" function int als_mdl_cycle_count(input chandle m);
 import "DPI-C" function int als_mdl_spread_max(input chandle m);
 import "DPI-C" function int als_mdl_sticky(input chandle m);
+import "DPI-C" function int als_mdl_read_ends(input chandle m, input int kind);
 import "DPI-C" function int als_mdl_frame_state(input chandle m, input int track);
 import "DPI-C" function int als_mdl_active_bank(input chandle m);
 import "DPI-C" function int als_mdl_capture_built();

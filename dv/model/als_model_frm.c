@@ -437,6 +437,7 @@ static int read_end(als_model_t *m, int64_t c, int bank, als_step_t *steps, int 
     als_pairing_t *p = &m->pair;
     int t;
 
+    m->read_ends[p->waiting_count ? ALS_END_FORMED : p->count ? ALS_END_TAIL : ALS_END_CLOSING]++;
     if (p->waiting_count) {
         als_pair_step_t d = p->waiting[0];
         step_set(&steps[ns], ALS_ST_SLIP1, 0, d.bank, d.c, d.y1, 0);
@@ -578,6 +579,7 @@ void als_frm_back(als_model_t *m, int64_t c)
     /* an overrunning cycle is kept whole and closes the read, and later cycles are dropped */
     if (!f->first && !f->last && fifo_overrun(m, c, ns)) {
         als_csr_event(&m->csr, STK_OVERRUN, c);
+        m->read_ends[ALS_END_OVERRUN]++;
         ns = read_end(m, c, f->bank, steps, ns, last_step, last_data, 1);
         m->overrun = 1;
         closing = 1;

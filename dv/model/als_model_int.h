@@ -53,6 +53,13 @@
 #define SR_HI_ED2 16
 #define SR_HI_MASK 0x1FFFFu
 
+/* kinds of read end: closing step alone, after a tail slip2 step, after bit N - 6 formed as a slip1
+   step, and reads that an overrun ends */
+#define ALS_END_CLOSING 0
+#define ALS_END_TAIL 1
+#define ALS_END_FORMED 2
+#define ALS_END_OVERRUN 3
+
 /* warm-up penalty, DET[21:16] */
 #define ALS_DET_WARM_PEN_LSB 16
 #define ALS_DET_WARM_PEN_MASK 63
@@ -522,6 +529,9 @@ typedef struct {
     int overrun;
     long last_index[2];
     int last_dat[2];
+
+    /* reads ended by kind of end (ALS_END_*), never cleared */
+    long read_ends[4];
 } als_model_t;
 
 #define ALS_BACK_LAG 13
