@@ -446,11 +446,15 @@ package als_top_pkg;
   endclass
 
   // pass-1 steps at the unit boundary against the model's, and their decisions on the written bits
+  // rec holds record bits 30:0, tail bits 48:31 (samples and early decisions)
   typedef struct {
     int rec;
+    int tail;
     int llr1;
     int llr2;
   } pass1_step_t;
+
+  localparam int RECORD_DATA_BITS = 36864;
 
   class pass1_check;
     chandle chan;
@@ -465,8 +469,87 @@ package als_top_pkg;
     span_t spared[2][$];
     longint spared_errors[2] = '{0, 0};
 
+    // read ends seen in the compared records
+    int read_step = 0;
+    int previous_kind = 0;
+    int sector_bits[2] = '{-1, -1};
+    int read_last[2] = '{0, 0};
+    int ends = 0;
+    int ends_after[4] = '{0, 0, 0, 0};
+    int ends_full[2] = '{0, 0};
+    int ends_truncated[2] = '{0, 0};
+    int ends_outside[2] = '{0, 0};
+    int last_on_slip[2] = '{0, 0};
+    int last_on_slip_full[2] = '{0, 0};
+    int closing_half[2] = '{0, 0};
+    int first_half_max = 0;
+
     function new(chandle channel);
       chan = channel;
+    endfunction
+
+    // The record fields that the step record table fixes, so that they are checked apart from the
+    // model: zero samples and early decisions of a track a step does not advance, of padding steps and
+    // of the first step's y1, and ED1 0 on the closing step.
+    function void spec_fields(pass1_step_t step, longint index);
+      int kind = step.rec & 3;
+      int y1 = step.tail & 255;
+      int y2 = step.tail >> 8 & 255;
+      int early1 = step.tail >> 16 & 1;
+      int early2 = step.tail >> 17 & 1;
+      bit closing = (step.rec >> 8 & 1) != 0;
+      string problem = "";
+      if (kind == 3 && (step.tail != 0 || (step.rec & 'h7_FFBC) != 0)) problem = "padding step with samples, flags or bin";
+      if (kind == 1 && (y1 != 0 || early1 != 0)) problem = "track-2 slip step with a y1 sample or ED1";
+      if (kind == 2 && (y2 != 0 || early2 != 0)) problem = "track-1 slip step with a y2 sample or ED2";
+      if (closing && (kind != 2 || early1 != 0 || (step.rec & 'h7_FE00) != 0))
+        problem = "closing step not a track-1 slip step with ED1 0 and no flags";
+      if ((step.rec >> 7 & 1) != 0 && y1 != 0) problem = "first step of a read with a y1 sample";
+      if ((kind == 1 || kind == 2) && (step.rec >> 2 & 15) != 0) problem = "slip step with a bin";
+      if (problem != "") fail($sformatf("pass 1 step %0d record %05h_%08h: %s", index, step.tail, step.rec, problem));
+    endfunction
+
+    // kinds of read end, the sector ends and the closing step's place in its window
+    function void read_ends(pass1_step_t step);
+      int kind = step.rec & 3;
+      if ((step.rec >> 7 & 1) != 0) begin
+        read_step = 0;
+        read_last = '{0, 0};
+      end
+      for (int track = 0; track < 2; track++) begin
+        int flags = (step.rec >> (track == 0 ? 9 : 12)) & 7;
+        bit slip = kind == (track == 0 ? 2 : 1);
+        if (kind == 3 || kind == (track == 0 ? 1 : 2) || (flags & 1) == 0) continue;
+        if ((flags & 2) != 0) sector_bits[track] = 0;
+        if (sector_bits[track] >= 0) sector_bits[track]++;
+        if ((flags & 4) != 0) begin
+          bit full = sector_bits[track] == RECORD_DATA_BITS;
+          read_last[track] = full ? 1 : 2;
+          if (slip) last_on_slip[track]++;
+          if (slip && full) last_on_slip_full[track]++;
+          sector_bits[track] = -1;
+        end else if (sector_bits[track] >= 0) read_last[track] = 0;
+      end
+      if ((step.rec >> 8 & 1) != 0) begin
+        ends++;
+        ends_after[previous_kind]++;
+        closing_half[read_step % 64 >= 32]++;
+        if (read_step % 64 < 32 && read_step % 64 > first_half_max) first_half_max = read_step % 64;
+        for (int track = 0; track < 2; track++)
+          if (read_last[track] == 1) ends_full[track]++;
+          else if (read_last[track] == 2) ends_truncated[track]++;
+          else ends_outside[track]++;
+      end
+      if (kind != 3) previous_kind = kind;
+      read_step++;
+    endfunction
+
+    function string ends_text();
+      return $sformatf(
+          "ENDS reads=%0d after_normal=%0d after_slip2=%0d after_slip1=%0d closing_first_half=%0d closing_second_half=%0d full_end=%0d/%0d truncated_end=%0d/%0d outside_data_end=%0d/%0d last_bit_on_slip=%0d/%0d of_full_sector=%0d/%0d",
+          ends, ends_after[0], ends_after[1], ends_after[2], closing_half[0], closing_half[1], ends_full[0],
+          ends_full[1], ends_truncated[0], ends_truncated[1], ends_outside[0], ends_outside[1], last_on_slip[0],
+          last_on_slip[1], last_on_slip_full[0], last_on_slip_full[1]);
     endfunction
 
     // data bits of one step, in the order they were written
@@ -496,15 +579,19 @@ package als_top_pkg;
         pass1_step_t model = expected.pop_front();
         if (step != model)
           fail($sformatf(
-               "pass 1 step %0d record %08h llr %0d %0d, model %08h llr %0d %0d",
+               "pass 1 step %0d record %05h_%08h llr %0d %0d, model %05h_%08h llr %0d %0d",
                compared,
+               step.tail,
                step.rec,
                step.llr1,
                step.llr2,
+               model.tail,
                model.rec,
                model.llr1,
                model.llr2
                ));
+        spec_fields(step, compared);
+        read_ends(step);
         count(step);
         compared++;
       end

@@ -432,10 +432,13 @@ module als_top_tb;
     if (dut.det_vld[lane] === 1'b1) begin
       pass1_step_t step;
       step.rec  = int'(dut.det_rec[31*lane+:31]);
+      step.tail = int'(dut.frm_al1_y[18*lane+:18]);
       step.llr1 = int'($signed(dut.det_llr1[14*lane+:14]));
       step.llr2 = int'($signed(dut.det_llr2[14*lane+:14]));
       pass1.seen.push_back(step);
     end
+    if (dut.frm_al1_vld !== dut.det_vld)
+      fail($sformatf("record tails valid %b with pass-1 steps valid %b", dut.frm_al1_vld, dut.det_vld));
   endtask
 
   task automatic pop_model();
@@ -488,6 +491,7 @@ module als_top_tb;
     ) != 0) begin
       pass1_step_t step;
       step.rec  = rec_lo & 32'h7FFF_FFFF;
+      step.tail = (rec_lo >> 31 & 1) | (rec_hi & 'h1FFFF) << 1;
       step.llr1 = llr1;
       step.llr2 = llr2;
       pass1.expected.push_back(step);
@@ -1114,6 +1118,9 @@ module als_top_tb;
       stream2.finish();
       pass1.finish();
       if (pass1.compared == 0) fail("no pass-1 step was compared");
+      note = $sformatf("%s, %s model_closing=%0d model_tail=%0d model_formed=%0d model_overrun=%0d", note,
+                       pass1.ends_text(), als_mdl_read_ends(model, 0), als_mdl_read_ends(model, 1),
+                       als_mdl_read_ends(model, 2), als_mdl_read_ends(model, 3));
       if (written1.exact && pass1.bit_errors[0] + pass1.bit_errors[1] != 0)
         fail($sformatf(
              "pass 1 decides %0d and %0d bits wrong at zero noise", pass1.bit_errors[0], pass1.bit_errors[1]
