@@ -19,8 +19,11 @@
 #define STATES 16
 
 static int warm_default = 48;
+static int bm_shift_default = 4;
 
 void als_twin_warm_default(int warm_pen) { warm_default = warm_pen; }
+
+void als_twin_bm_shift_default(int bm_shift) { bm_shift_default = bm_shift; }
 
 void als_twin_default(struct als_twin_config *cfg) {
   memset(cfg, 0, sizeof(*cfg));
@@ -34,7 +37,7 @@ void als_twin_default(struct als_twin_config *cfg) {
   cfg->acq_len = 75;
   cfg->ted_target = 1;
   cfg->preeq[1] = 64;
-  cfg->bm_shift = 4;
+  cfg->bm_shift = bm_shift_default;
 }
 
 static double signed_field(unsigned word, int lsb, int bits) {

@@ -79,6 +79,8 @@ struct als_twin_read {
 void als_twin_default(struct als_twin_config *cfg);
 /* WARM_PEN that als_twin_default and the channel reads take, 48 (the DET default) unless set */
 void als_twin_warm_default(int warm_pen);
+/* BM_SHIFT that als_twin_default and the channel reads take, 4 (the DET default) unless set */
+void als_twin_bm_shift_default(int bm_shift);
 int als_twin_load_bank(struct als_twin_config *cfg, const char *path);
 int als_twin_load_nn(struct als_twin_config *cfg, const char *path);
 void als_twin_nn_eval(const struct als_twin_nn *nn, const double x[ALS_TWIN_NN_INPUTS], double est[2]);

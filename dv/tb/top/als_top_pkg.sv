@@ -57,6 +57,15 @@ package als_top_pkg;
     output int errors
   );
   import "DPI-C" function void als_twin_chan_free(input chandle handle);
+  import "DPI-C" function void als_twin_warm_default(input int warm_pen);
+  import "DPI-C" function void als_twin_bm_shift_default(input int bm_shift);
+  import "DPI-C" function chandle als_twin_chan_run_loop_windows(
+    input chandle chan,
+    input int start,
+    input int stop,
+    input string bank_path,
+    input string nn_path
+  );
 
   // register table of the software header
   import "DPI-C" function int als_regs_count();

@@ -1019,6 +1019,20 @@ module als_top_tb;
   localparam int unsigned MEDIA_FRAME = 32'h5280_0040;
   localparam real RATIO_LIMIT = 0.75;
 
+  // +bm_shift= and +warm_pen= set DET for a read and the twin alike, and +twin_windows runs the twin in
+  // the detector windows with the warm-up penalty instead of over the whole read
+  localparam int unsigned DET_RESET = 32'h0030_0408;
+  int det_bm_shift = -1;
+  int det_warm_pen = -1;
+  bit twin_windows = 0;
+
+  function automatic int unsigned det_value();
+    int unsigned value = DET_RESET;
+    if (det_bm_shift >= 0) value = value & ~32'hF00 | (det_bm_shift & 15) << 8;
+    if (det_warm_pen >= 0) value = value & ~32'h3F_0000 | (det_warm_pen & 63) << 16;
+    return value;
+  endfunction
+
   task automatic check_ber();
     longint twin_bits[2] = '{0, 0};
     longint twin1[2] = '{0, 0};
@@ -1031,8 +1045,11 @@ module als_top_tb;
     rtl1 = '{pass1.bit_errors[0], pass1.bit_errors[1]};
     rtl2 = '{written1.bit_errors, written2.bit_errors};
     foreach (read_plan[index]) begin
-      chandle handle = als_twin_chan_run(chan, int'(read_plan[index].start), int'(read_plan[index].stop),
-                                         bank_file, nn_float_file);
+      chandle handle = twin_windows ?
+          als_twin_chan_run_loop_windows(chan, int'(read_plan[index].start), int'(read_plan[index].stop),
+                                         bank_file, nn_float_file) :
+          als_twin_chan_run(chan, int'(read_plan[index].start), int'(read_plan[index].stop),
+                            bank_file, nn_float_file);
       if (handle == null) begin
         fail($sformatf("the twin cannot run read %0d", index));
         return;
@@ -1092,6 +1109,8 @@ module als_top_tb;
              rtl1[track]
              ));
     end
+    if (det_bm_shift >= 0 || det_warm_pen >= 0 || twin_windows)
+      figures = $sformatf("%s det=%08h twin=%s", figures, det_value(), twin_windows ? "windows" : "whole");
     note = $sformatf("%s,%s", note, figures);
   endtask
 
@@ -1927,6 +1946,9 @@ module als_top_tb;
     if (nn_bank_file == "zero") nn_bank_file = "";
     if (!$value$plusargs("nnfloat=%s", nn_float_file)) nn_float_file = "dv/tests/cases/nnp_float.txt";
     latency_set = $value$plusargs("latency=%d", LATENCY);
+    if ($value$plusargs("bm_shift=%d", det_bm_shift)) als_twin_bm_shift_default(det_bm_shift);
+    if ($value$plusargs("warm_pen=%d", det_warm_pen)) als_twin_warm_default(det_warm_pen);
+    twin_windows = $test$plusargs("twin_windows");
     setup_common();
     configure_test();
 
@@ -1959,6 +1981,7 @@ module als_top_tb;
     end
     if (ctrl_mode != 0) apb_post(1, REG_CTRL, ctrl_mode);
     if (ber_test) apb_post(1, REG_FRAME, MEDIA_FRAME);
+    if (det_bm_shift >= 0 || det_warm_pen >= 0) apb_post(1, REG_DET, det_value());
     if (lock_threshold >= 0) apb_post(1, REG_LOCK, (LOCK_RESET & ~32'hFF) | lock_threshold);
     if (lms_mu >= 0) apb_post(1, REG_LMS, lms_mu);
     if (test_name == "regs") begin

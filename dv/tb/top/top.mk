@@ -31,6 +31,10 @@ $(TOP_BIN): $(TOP_TB_SRC) $(TOP_TB_INC) $(TOP_BUILD)/libals_top_model.a $(RTL_F)
 	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_BUILD)/obj -f $(RTL_F) -f $(SVA_F) $(TOP_TB_SRC) \
 	  $(abspath $(TOP_BUILD)/libals_top_model.a) -o Vals_top_tb
 
+# TOP_PLUSARGS adds plusargs to every read of a list or test-top-one, for example
+# TOP_PLUSARGS="+bm_shift=3 +twin_windows" for make ber
+TOP_PLUSARGS ?=
+
 # one test from the list, from a random initial state drawn from its seed, with the plusargs after its budget
 define TOP_RUN
 	start=$$(date +%s); \
@@ -49,6 +53,7 @@ define TOP_LIST
 	@total=0; failed=0; known=0; \
 	while read -r name seed budget args; do \
 	  case "$$name" in ''|\#*) continue ;; esac; \
+	  args="$$args$(if $(TOP_PLUSARGS), $(TOP_PLUSARGS))"; args="$${args# }"; \
 	  total=$$((total + 1)); \
 	  tag=; [ -z "$(2)$$args" ] || tag=-$$seed$$(printf '%s' "$$args" | tr -s '+= ' '_'); \
 	  $(TOP_RUN); \
@@ -78,7 +83,8 @@ ber-list: $(TOP_BIN)
 test-top-one: $(TOP_BIN)
 	@line=$$(awk -v t="$(TEST)" '$$1 == t' $(TOP_TESTS) dv/tests/ber_tests.txt); \
 	if [ -z "$$line" ]; then echo "test $(TEST) is not in $(TOP_TESTS)"; exit 1; fi; \
-	set -- $$line; name=$$1; seed=$$2; budget=$$3; args=; tag=; \
+	set -- $$line; name=$$1; seed=$$2; budget=$$3; args="$(TOP_PLUSARGS)"; \
+	tag=; [ -z "$$args" ] || tag=-$$seed$$(printf '%s' "$$args" | tr -s '+= ' '_'); \
 	$(TOP_RUN); \
 	[ $$result = PASS ]
 
