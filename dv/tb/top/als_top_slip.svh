@@ -28,9 +28,10 @@
   localparam longint SLIP_HALF_SPACING = 1000;
   localparam real EXACT_PHASE = 0.5;
 
-  // Truncated reads whose gate falls 1 to 5 track-1 bits after a track-2 slip in track 2's data field.
-  // The slips are found by a model of its own that runs each read ahead on the same samples, because the
-  // loop decides the slip bit and its decisions up to the gate fall do not depend on where the gate falls.
+  // Truncated reads whose gate falls 1 to 5 track-1 bits after a slip in track 2's data field, a track-2
+  // slip at +5e-4 (a tail slip2 step) or a track-1 slip at -5e-4 (bit N - 6 formed as a slip1 step). The
+  // slips are found by a model of its own that runs each read ahead on the same samples, because the loop
+  // decides the slip bit and its decisions up to the gate fall do not depend on where the gate falls.
   localparam int TAIL_READS = 6;
   localparam int TAIL_DATA_BITS = 10000;
   localparam int TAIL_GAP_CYCLES = 200;
@@ -43,6 +44,7 @@
   localparam longint LATENCY_LIMIT = 600;
 
   bit tail_test = 0;
+  int tail_kind = 1;
   int tail_after[$];
   int tail_previous = -1;
   int tail_seen[$];
@@ -318,12 +320,18 @@
       int chosen = 0;
       longint slip = -1;
       dry_read(start, limit, taus);
-      for (int bit_index = 1; bit_index < taus.size(); bit_index++)
-        if (taus[bit_index] < taus[bit_index-1] - TAU_ONE / 2 && real'(bit_index) + real'(start) >= data_from &&
+      for (int bit_index = 1; bit_index < taus.size(); bit_index++) begin
+        // a track-1 slip of bit k shows in the phase of bit k + 1, after its wrap
+        longint slip_bit = longint'(bit_index) - longint'(tail_kind == 2);
+        if ((tail_kind == 1 ? taus[bit_index] < taus[bit_index-1] - TAU_ONE / 2 :
+                              taus[bit_index] > taus[bit_index-1] + TAU_ONE / 2) &&
+            real'(bit_index) + real'(start) >= data_from &&
             longint'(bit_index) + longint'(TAIL_MAX) <= limit - start)
-          slips.push_back(longint'(bit_index));
+          slips.push_back(slip_bit);
+      end
       if (slips.size() == 0) begin
-        fail($sformatf("read %0d: no track-2 slip in the data field before bit %0d", read, limit - start));
+        fail($sformatf("read %0d: no track-%0d slip in the data field before bit %0d", read, 3 - tail_kind,
+                       limit - start));
         continue;
       end
       foreach (slips[index])
@@ -344,7 +352,8 @@
     if (missing.num() != 0) fail($sformatf("%0d gate-fall distances after a slip not planned", missing.num()));
   endtask
 
-  // the step before each closing step, which must be a tail slip step holding a track-2 data bit
+  // the step before each closing step, which must be a tail slip2 step holding track 2's last bit, or the
+  // slip1 step of bit N - 6 holding track 1's last bit
   function automatic void tail_step(int rec_lo);
     if (!tail_test) return;
     if (((rec_lo >> 8) & 1) != 0 && (rec_lo & 3) == 2) tail_seen.push_back(tail_previous);
@@ -356,12 +365,16 @@
     int found = 0;
     foreach (tail_seen[read]) begin
       int rec = tail_seen[read];
-      if ((rec & 3) == 1 && ((rec >> 12) & 1) != 0 && ((rec >> 14) & 1) != 0) found++;
-      else fail($sformatf("read %0d: the step before the closing step is %08h, not a tail slip step with the last bit",
-                          read, rec));
+      int flags = tail_kind == 1 ? rec >> 12 : rec >> 9;
+      if ((rec & 3) == tail_kind && (flags & 1) != 0 && (flags & 4) != 0) found++;
+      else fail($sformatf("read %0d: the step before the closing step is %08h, not a slip step of kind %0d with the last bit",
+                          read, rec, tail_kind));
     end
     if (tail_seen.size() != TAIL_READS)
       fail($sformatf("%0d closing steps, %0d reads", tail_seen.size(), TAIL_READS));
+    if (als_mdl_read_ends(model, tail_kind) != TAIL_READS)
+      fail($sformatf("the model ends %0d reads with a %s, planned %0d", als_mdl_read_ends(model, tail_kind),
+                     tail_kind == 1 ? "tail slip2 step" : "slip1 step formed for bit N - 6", TAIL_READS));
     foreach (tail_after[read]) distances = $sformatf("%s %0d", distances, tail_after[read]);
     note = $sformatf("%s, TAIL reads=%0d tail_slip_steps=%0d gate_after_slip=%s", note, TAIL_READS, found, distances);
   endtask
@@ -499,15 +512,16 @@
         note = $sformatf("one read of %0d track-%0d slips at %s5e-4 in full sectors and a shorter last one, then one sector after a gap of %0d cycles",
                          exact_slips, positive ? 2 : 1, positive ? "+" : "-", exact_gap);
       end
-      "tail_slip_trunc": begin
+      "tail_slip_trunc", "tail_slip1_trunc": begin
+        tail_kind = test_name == "tail_slip_trunc" ? 1 : 2;
         als_chan_set(chan, "noiseless", 1.0);
-        als_chan_set(chan, "t2_offset", 5.0e-4);
+        als_chan_set(chan, "t2_offset", tail_kind == 1 ? 5.0e-4 : -5.0e-4);
         plan_tail_reads();
         tail_test = 1;
         gap_test = 1;
         gap_reads_expected = TAIL_READS;
-        note = $sformatf("%0d reads at +5e-4, each truncated 1 to %0d track-1 bits after a track-2 slip in the data field",
-                         TAIL_READS, TAIL_MAX);
+        note = $sformatf("%0d reads at %s5e-4, each truncated 1 to %0d track-1 bits after a track-%0d slip in the data field",
+                         TAIL_READS, tail_kind == 1 ? "+" : "-", TAIL_MAX, 3 - tail_kind);
       end
       "lock_pos", "lock_neg", "lock_phase_pos", "lock_phase_neg": begin
         bit positive = test_name == "lock_pos" || test_name == "lock_phase_pos";
