@@ -432,24 +432,35 @@
     return 32'(coefficient) & 32'h3FF;
   endfunction
 
-  // every moved tap ends nearer its fitted value than it started
+  // On 1010 data the samples of both readers alternate in sign at the track-2 sample times, so the
+  // errors see each filter only through its response at half the bit rate, sum of (-1)^i c[i]. A move of
+  // the taps that keeps that response is invisible to LMS, and the moved taps are not expected back at
+  // their fitted values. Each filter's half-rate response, which the moves lower by 80, must end nearer
+  // the fit's than it started.
   task automatic check_moved_taps();
     int unsigned value = 0;
-    int toward = 0;
     if (fitted_taps.num() != 2 * MOVED_TAPS) fail($sformatf("%0d taps moved", fitted_taps.num()));
-    foreach (fitted_taps[offset]) begin
-      int fitted = int'(sign_extend10(fitted_taps[offset]));
-      int start = int'(sign_extend10(loaded_bank[offset]));
-      int index = offset / 4;
-      int final_value;
-      apb_read(als_regs_bank_coef(1, index / 12, index % 12), value);
-      final_value = int'(value);
+    for (int filter = 2; filter < 4; filter++) begin
+      int fitted = 0;
+      int start = 0;
+      int final_value = 0;
+      string deltas = "";
+      for (int tap = 0; tap < 12; tap++) begin
+        int offset = 4 * (12 * filter + tap);
+        int loaded = int'(sign_extend10(loaded_bank[offset]));
+        int sign = tap % 2 == 0 ? 1 : -1;
+        apb_read(als_regs_bank_coef(1, filter, tap), value);
+        fitted += sign * (fitted_taps.exists(offset) ? int'(sign_extend10(fitted_taps[offset])) : loaded);
+        start += sign * loaded;
+        final_value += sign * int'(value);
+        deltas = $sformatf("%s %0d", deltas, int'(value) - loaded);
+      end
       if ((final_value - fitted) * (final_value - fitted) >= (start - fitted) * (start - fitted))
-        fail($sformatf("filter %0d tap %0d ends at %0d from %0d, fitted %0d", index / 12, index % 12, final_value, start,
-                       fitted));
-      else toward++;
+        fail($sformatf("filter %0d: half-rate response ends at %0d from %0d, fit %0d, tap deltas%s", filter,
+                       final_value, start, fitted, deltas));
+      note = $sformatf("%s, filter %0d half-rate response %0d to %0d (fit %0d), tap deltas%s", note, filter, start,
+                       final_value, fitted, deltas);
     end
-    note = $sformatf("%s, %0d moved taps nearer the fit", note, toward);
   endtask
 
   // bank words of bank 0 for the swap test: every fir tap but the held main taps and the first 64
