@@ -522,8 +522,14 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - ED1 of the closing step is 0. The step record table gives ED1 as ``A^[k+5]``, the slicer decision
        on ``y1[k+5]``, and ED2 as the decision on the step's own y2 sample.
      - ``a_step_early_decisions`` in the framing checker on every issued step of the top-level tests,
-       ``a_warm_start`` in the detector checker; a step-record comparison against the model on each
-       kind of read end (planned)
+       ``a_warm_start`` in the detector checker, and every pass-1 record of the top-level tests against
+       the model's with its samples and early decisions, ED1 of every closing step checked to be 0. The
+       read ends were run in ``zero_noise`` and ``ber_26`` (closing step alone after full sectors),
+       ``reads``, ``backpressure`` and ``reset_traffic`` (sector truncated by the gate),
+       ``tail_slip_trunc`` (tail slip2 step), ``tail_slip1_trunc`` (bit ``N - 6`` formed as a slip1 step),
+       ``read_past_limit`` (overrun), and ``slip_pairing_pos`` and ``slip_pairing_neg`` (a track-2 and a
+       track-1 slip on a sector's last bit). The two tail tests hold closing steps in the first and in the
+       second half of the last window.
    * - W2
      - The double-precision twin had no stated penalty. The fixed-point branch metric is shifted right by
        BM_SHIFT, so one WARM_PEN weighs twice as much against the branch metrics at BM_SHIFT 3 as at 4,
@@ -531,7 +537,11 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - minor
      - The twin charges ``WARM_PEN * 2^BM_SHIFT`` per differing state bit, in squared samples at the
        fixed-point sample scale.
-     - ``make ber`` twin comparison at two BM_SHIFT values with a nonzero WARM_PEN (planned)
+     - ``make ber`` with the twin in the detector windows (``TOP_PLUSARGS``, ``+twin_windows``) at
+       BM_SHIFT 4 with WARM_PEN 48 and 24, and at BM_SHIFT 3 with WARM_PEN 48, which weighs the same as 24
+       at BM_SHIFT 4. Every pass-2 BER is within 10% of the twin's, with LLR_SHIFT raised by one at
+       BM_SHIFT 3. The error counts of these reads do not change with WARM_PEN in the RTL or in the twin,
+       so the penalty rule itself is not tested by them.
    * - G1
      - The first text of the slip guard wrote the track-2 slip as a branch of its own, so a slip bit
        emitted only the slip sample. With tau just above 9/8 and the loop word at +8,389, the partner of
