@@ -20,8 +20,8 @@ Testbenches
      - test list
    * - top
      - als_top with every unit
-     - every beat, its due cycle, every timing-error word and every pass-1 step against the model, written
-       bits against the delivered bits, APB read data and responses against the software header
+     - every beat, its due cycle, every timing-error word and every pass-1 step with its samples and early
+       decisions against the model, written bits against the delivered bits, APB read data and responses against the software header
      - ``dv/tests/top_tests.txt`` (``make test-top``), ``dv/tests/ber_tests.txt`` (``make ber``)
    * - det
      - one detector pass (als_det)
@@ -167,8 +167,9 @@ Top-level tests
    * - ``all_transition_lms``
      - two sectors of 1010 data at zero noise and +2x10^-4 with known-data LMS at MU 6, taps 7 to 10 of F12
        and F22 moved by 20 in alternating signs from the fitted bank. Every coefficient of the active bank is
-       read back against the model, LMS must change some, every moved tap must end nearer its fitted value,
-       and T2_LOCK must stay set in the data fields. Single updates are not compared, but a coefficient that
+       read back against the model, LMS must change some, and T2_LOCK must stay set in the data fields. On
+       1010 data the errors see each filter only through its response at half the bit rate, so a tap need
+       not return to its fit, and the half-rate response of F12 and of F22 must end nearer the fit's. Single updates are not compared, but a coefficient that
        differs from the model's changes later samples and so the pass-1 LLRs, which are compared on every
        step. MU 10 is not used, because on this pattern the samples stay within 3 codes, and no move of the
        taps makes ``e x`` reach its dead band of 512 without a missed mark
@@ -178,6 +179,10 @@ Top-level tests
        The slips are found beforehand by a model of its own running each read on the same samples. Every
        beat's due cycle and every LLR's latency against the model's stamps, and the step before each closing
        step must be a tail slip step with track 2's last bit
+   * - ``tail_slip1_trunc``
+     - the same at -5x10^-4 after a track-1 slip, so that each read ends with the step of bit ``N - 6``
+       formed as a slip1 step. The step before each closing step must be that step with track 1's last bit,
+       and the model must end every read in this way
    * - ``acq_after_miss``
      - three full sectors in one read at zero noise and +5x10^-4, a corrupted track-2 mark on the second
        sector and track 2 delayed by half a bit from bit 16 of the third preamble. Exactly one acquisition
