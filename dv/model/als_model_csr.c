@@ -11,8 +11,8 @@
 static const int sticky_lo[STK_NUM] = {1, 1, 1, 13, 13, 13, 13, -16, -16, 0, 0, 0, 13, 13, 13};
 static const int sticky_hi[STK_NUM] = {4, 4, 4, 24, 24, 24, 24, 16, 16, 40, 0, 0, 24, 24, 24};
 static const int sticky_modeled[STK_NUM] = {1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 1, 1, 1};
-static const int counter_lo[CNT_NUM] = {1, 1, 13, 13};
-static const int counter_hi[CNT_NUM] = {4, 4, 24, 24};
+static const int counter_lo[CNT_NUM] = {1, 1, 13, 13, 1};
+static const int counter_hi[CNT_NUM] = {4, 4, 24, 24, 8};
 
 /* a drained bank is free at the latest this long after its swap, and at the earliest this long after
    the last read cycle: intake to step issue takes 19 cycles, and a step leaves the pass no sooner than
@@ -46,6 +46,7 @@ void als_csr_reset(als_csr_t *r)
     r->lock = 0x0C280330u;
     r->gear = ALS_GEAR_RESET;
     r->tone = ALS_TONE_RESET;
+    r->burst = ALS_BURST_RESET;
     r->active = 0;
     r->bank_state[0] = ALS_BK_ACTIVE;
     r->bank_state[1] = ALS_BK_FREE;
@@ -88,6 +89,9 @@ void als_csr_loop_cfg(const als_csr_t *r, als_loop_cfg_t *cfg)
     cfg->tone_len = (r->tone >> 16) & 31;
     cfg->tone_cross = (r->tone >> 24) & 15;
     cfg->acq_cancel = (r->tone >> 2) & 1;
+    cfg->burst_en = r->burst & 1;
+    cfg->burst_thr = (r->burst >> ALS_BURST_THR_LSB) & 1023;
+    cfg->burst_len = (r->burst >> ALS_BURST_LEN_LSB) & 255;
     cfg->preeq[0] = als_sext(r->preeq, 8);
     cfg->preeq[1] = als_sext(r->preeq >> 8, 8);
     cfg->preeq[2] = als_sext(r->preeq >> 16, 8);
@@ -519,11 +523,17 @@ void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t
             r->tone = data & ALS_TONE_MASK;
         *value = r->tone;
         break;
+    case 0x3C:
+        if (write)
+            r->burst = data & ALS_BURST_MASK;
+        *value = r->burst;
+        break;
     case 0x40:
     case 0x44:
     case 0x48:
-    case 0x4C: {
-        int counter = (word - 0x40) >> 2;
+    case 0x4C:
+    case 0x64: {
+        int counter = word == 0x64 ? CNT_BURST : (word - 0x40) >> 2;
         if (write) {
             counter_clear(&r->counter[counter], p);
         } else {

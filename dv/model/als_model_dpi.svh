@@ -75,6 +75,7 @@ import "DPI-C" function void als_mdl_itr_config(input chandle h, input int acq_k
                                                 input int unsigned preeq, input int unsigned lock);
 import "DPI-C" function void als_mdl_itr_gear(input chandle h, input int unsigned gear);
 import "DPI-C" function void als_mdl_itr_tone(input chandle h, input int unsigned tone);
+import "DPI-C" function void als_mdl_itr_burst(input chandle h, input int unsigned burst);
 import "DPI-C" function void als_mdl_itr_cycle(input chandle h, input int rd, input int x1_0, input int x1_1,
                                                input int x2_0, input int x2_1, input int ted_trk,
                                                input int ted_trk_vld, output int kind, output int bin,
@@ -84,6 +85,7 @@ import "DPI-C" function void als_mdl_itr_pre2(input chandle h);
 import "DPI-C" function int als_mdl_itr_tau(input chandle h);
 import "DPI-C" function int als_mdl_itr_word(input chandle h);
 import "DPI-C" function int als_mdl_itr_ted_acq(input chandle h);
+import "DPI-C" function int als_mdl_itr_holds(input chandle h);
 
 // arithmetic kernels
 import "DPI-C" function int als_mdl_farrow(input int xm1, input int x0, input int xp1, input int xp2, input int mu);

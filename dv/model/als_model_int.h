@@ -180,6 +180,11 @@ int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state,
 #define ALS_GEAR_RESET 0x03FF0005u
 #define ALS_TONE_RESET 0x04100805u
 #define ALS_TONE_MASK 0x0F1F3F05u
+#define ALS_BURST_RESET 0x00100381u
+#define ALS_BURST_MASK 0x00FF3FF1u
+#define ALS_BURST_THR_LSB 4
+#define ALS_BURST_LEN_LSB 16
+#define ALS_BURST_DECAY 4
 #define ALS_TONE_LEVEL 2048
 #define ALS_TONE_DLY 13
 #define ALS_KICK_CYCLES 2
@@ -202,6 +207,9 @@ typedef struct {
     int tone_len;
     int tone_cross;
     int acq_cancel;
+    int burst_en;
+    int burst_thr;
+    int burst_len;
 } als_loop_cfg_t;
 
 typedef struct {
@@ -231,6 +239,12 @@ typedef struct {
     int64_t kick;
     int64_t kick_at;
     int64_t kick_start;
+    int64_t burst_sum;
+    int burst_left;
+    int trk_seen;
+    int trk_err;
+    int burst_held;
+    int burst_start;
 } als_loop_t;
 
 void als_loop_start(als_loop_t *l, int64_t c);
@@ -302,7 +316,8 @@ typedef struct {
 #define CNT_SAT2 1
 #define CNT_MISS1 2
 #define CNT_MISS2 3
-#define CNT_NUM 4
+#define CNT_BURST 4
+#define CNT_NUM 5
 
 typedef struct {
     uint32_t ctrl;
@@ -315,6 +330,7 @@ typedef struct {
     uint32_t loop;
     uint32_t gear;
     uint32_t tone;
+    uint32_t burst;
     uint32_t preeq;
     uint32_t lms;
     uint32_t lock;

@@ -162,6 +162,7 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     int64_t w;
     int kt;
     int lane;
+    int trigger;
     int64_t x;
 
     l->err_acq_vld[slot] = 0;
@@ -173,6 +174,24 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
             trk_vld = 0;
             et = 0;
         }
+
+    /* Burst hold over the detecting cycle and the BURST_LEN intake cycles after it. The sum decays by 1/16 in
+       every tracking cycle, so it is about 16 times the mean |et| of the latest errors. */
+    if (trk_vld)
+        l->burst_sum += (et < 0 ? -et : et) - (l->burst_sum >> ALS_BURST_DECAY);
+    trigger = cfg->burst_en && trk_vld && l->burst_sum > ((int64_t)cfg->burst_thr << ALS_BURST_DECAY);
+    l->trk_seen = trk_vld;
+    l->trk_err = (int)et;
+    l->burst_start = trigger && l->burst_left == 0;
+    l->burst_held = trk_vld && (trigger || l->burst_left > 0);
+    if (trigger)
+        l->burst_left = cfg->burst_len;
+    else if (l->burst_left > 0)
+        l->burst_left--;
+    if (l->burst_held) {
+        trk_vld = 0;
+        et = 0;
+    }
 
     /* gains, the integrator in 2^-32 bit per bit */
     p = ea * ((int64_t)1 << cfg->acq_kp) + et * ((int64_t)1 << cfg->trk_kp);
@@ -400,6 +419,7 @@ typedef struct {
     als_itr_t it;
     int64_t cycle;
     int ted_acq;
+    int holds;
 } itr_unit_t;
 
 static void loop_cfg_default(als_loop_cfg_t *cfg)
@@ -423,6 +443,9 @@ static void loop_cfg_default(als_loop_cfg_t *cfg)
     cfg->tone_len = (int)((ALS_TONE_RESET >> 16) & 31u);
     cfg->tone_cross = (int)((ALS_TONE_RESET >> 24) & 15u);
     cfg->acq_cancel = (int)((ALS_TONE_RESET >> 2) & 1u);
+    cfg->burst_en = (int)(ALS_BURST_RESET & 1u);
+    cfg->burst_thr = (int)((ALS_BURST_RESET >> ALS_BURST_THR_LSB) & 1023u);
+    cfg->burst_len = (int)((ALS_BURST_RESET >> ALS_BURST_LEN_LSB) & 255u);
 }
 
 void *als_mdl_itr_create(void)
@@ -472,6 +495,15 @@ void als_mdl_itr_tone(void *h, unsigned tone)
     u->it.cfg.tone_cross = (int)((tone >> 24) & 15u);
 }
 
+void als_mdl_itr_burst(void *h, unsigned burst)
+{
+    itr_unit_t *u = (itr_unit_t *)h;
+
+    u->it.cfg.burst_en = (int)(burst & 1u);
+    u->it.cfg.burst_thr = (int)((burst >> ALS_BURST_THR_LSB) & 1023u);
+    u->it.cfg.burst_len = (int)((burst >> ALS_BURST_LEN_LSB) & 255u);
+}
+
 void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, int ted_trk, int ted_trk_vld,
                        int *kind, int *bin, int *n, int *r1, int *r2, int *lock)
 {
@@ -487,6 +519,8 @@ void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, 
     x2[0] = als_sext((uint32_t)x2_0, 7);
     x2[1] = als_sext((uint32_t)x2_1, 7);
     als_itr_intake(&u->it, c, rd != 0, x1, x2);
+    if (rd && u->it.loop.burst_start)
+        u->holds++;
     als_itr_finish(&u->it, c - 1, &o);
     if (o.n)
         u->ted_acq = o.ted_acq;
@@ -517,3 +551,5 @@ int als_mdl_itr_tau(void *h) { return (int)((itr_unit_t *)h)->it.loop.tau; }
 int als_mdl_itr_word(void *h) { return (int)((itr_unit_t *)h)->it.loop.word; }
 
 int als_mdl_itr_ted_acq(void *h) { return ((itr_unit_t *)h)->ted_acq; }
+
+int als_mdl_itr_holds(void *h) { return ((itr_unit_t *)h)->holds; }
