@@ -4,7 +4,7 @@ CHAN_CFLAGS := -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Wextra -I$(CHAN_SRC)
 CHAN_LIBS := -lm
 CHAN_MODEL_C := $(wildcard $(CHAN_SRC)/als_model*.c)
 
-.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq loop-lock loop-hangup lms-alltrans
+.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq loop-lock loop-hangup lms-alltrans loop-burst
 
 $(CHAN_BUILD):
 	mkdir -p $@
@@ -76,3 +76,14 @@ lms-alltrans: $(CHAN_BUILD)/run_twin
 # the figures of make lock on the bit-exact model, three-sector reads on the seeds, offsets and phases of make lock
 loop-lock: $(CHAN_BUILD)/run_twin
 	$(CHAN_BUILD)/run_twin loop-lock dv/tests/cases/bank_default.txt 3 $(LOOP_GEAR_ARG) $(LOCK_SEEDS)
+
+# the burst hold on the bit-exact model: the tracking errors and their decaying sums, and the holds, on the reads
+# of make lock and make ber, and the reads of wrap_noise_burst replayed on ten seeds with bursts of sigma 10 and 40
+LOCK_READS = $(shell awk '$$1 == "lock_pos" { printf " lock:%s:5e-4", $$2 } $$1 == "lock_neg" { printf " lock:%s:-5e-4", $$2 }' \
+  dv/tests/lock_tests.txt)
+WRAP_READS := $(foreach s,99 11 13 15 17 19,wrap:$(s):5e-4:10 wrap:$(s):5e-4:40) \
+  $(foreach s,12 14 16 18,wrap:$(s):-5e-4:10 wrap:$(s):-5e-4:40)
+
+loop-burst: $(CHAN_BUILD)/run_twin
+	$(CHAN_BUILD)/run_twin loop-burst dv/tests/cases/bank_default.txt dv/tests/cases/nnp_bank.txt \
+	  $(foreach r,$(BER_READS),ber:$(r)) $(LOCK_READS) $(WRAP_READS)

@@ -1236,6 +1236,261 @@ static int run_lms(int argc, char **argv) {
   return 0;
 }
 
+/* The burst hold on the bit-exact model. A read is lock:seed:offset (full sectors with the default noise, as in
+   loop-lock), ber:seed:snr (media-noise sectors, as in twin-ber) or wrap:seed:offset:sigma (the zero-noise read of
+   wrap_noise_burst with reader noise of the given sigma on 320 samples at the track-2 wrap after data bit 8,000).
+   Per read: the tracking errors and their largest magnitude outside and inside the burst, the holds and held
+   cycles with the BURST word given as burst=<word>, and for a burst read the track-2 slips against the same read
+   without the burst and the pass-1 errors outside the spared bits; fails on an extra slip or such an error */
+#define BURST_AFTER 8000
+#define BURST_LEAD 32
+#define BURST_SAMPLES 320
+#define BURST_TAIL 16
+#define BURST_SUMS 6
+
+static unsigned burst_word = ALS_BURST_RESET;
+/* sums over the last 4 to 32 tracking errors, then leaky sums acc += |et| - acc / 8 and / 16 */
+static const int burst_sum_len[BURST_SUMS] = {4, 8, 16, 32, -3, -4};
+
+struct xorshift {
+  uint64_t state;
+};
+
+static void xorshift_seed(struct xorshift *g, uint64_t seed) {
+  g->state = seed * 0x9E3779B97F4A7C15ULL + 0x2545F4914F6CDD1DULL;
+  if (!g->state) g->state = 1;
+}
+
+static uint32_t xorshift_next(struct xorshift *g) {
+  g->state ^= g->state >> 12;
+  g->state ^= g->state << 25;
+  g->state ^= g->state >> 27;
+  return (uint32_t)((g->state * 0x2545F4914F6CDD1DULL) >> 32);
+}
+
+/* the testbench's burst sample: gaussian noise by Box-Muller, rounded and clipped to the adc range */
+static int burst_sample(struct xorshift *g, int sample, double sigma) {
+  double u1 = ((double)xorshift_next(g) + 0.5) / 4294967296.0;
+  double u2 = ((double)xorshift_next(g) + 0.5) / 4294967296.0;
+  long noisy = sample + lround(sigma * sqrt(-2.0 * log(u1)) * cos(6.283185307179586 * u2));
+  return noisy > 63 ? 63 : (noisy < -64 ? -64 : (int)noisy);
+}
+
+struct burst_stats {
+  long trk, holds, held, over[12], slips;
+  int worst_out, worst_in, first_over_in;
+  long sum_worst_out[BURST_SUMS], sum_worst_in[BURST_SUMS];
+  long hist[1025];
+};
+
+static const int burst_levels[12] = {64, 96, 128, 160, 192, 224, 256, 320, 384, 512, 768, 1000};
+
+static void burst_stats_print(const char *what, const struct burst_stats *st, int burst) {
+  int i;
+  long above = 0, q999 = -1, q9999 = -1;
+  for (i = 1024; i >= 0; i--) {
+    above += st->hist[i];
+    if (q9999 < 0 && above * 10000 > st->trk) q9999 = i;
+    if (q999 < 0 && above * 1000 > st->trk) q999 = i;
+  }
+  printf("%s: tracking errors %ld, |et| 99.9%% %ld, 99.99%% %ld, largest outside the burst %d", what, st->trk, q999,
+         q9999, st->worst_out);
+  if (burst) printf(", inside %d", st->worst_in);
+  printf("; over");
+  for (i = 0; i < 12; i++) printf(" %d:%ld", burst_levels[i], st->over[i]);
+  printf("; largest sums of |et| (outside/inside the burst), over");
+  for (i = 0; i < BURST_SUMS; i++) {
+    if (burst_sum_len[i] < 0)
+      printf(" decaying by 1/%d: %ld", 1 << -burst_sum_len[i], st->sum_worst_out[i]);
+    else
+      printf(" %d: %ld", burst_sum_len[i], st->sum_worst_out[i]);
+    if (burst) printf("/%ld", st->sum_worst_in[i]);
+  }
+  printf("; holds %ld, held cycles %ld", st->holds, st->held);
+  if (burst) printf(", slips %ld", st->slips);
+  printf("\n");
+}
+
+/* one read with the BURST word; burst cycles from..to - 1 of intake are marked, the errors of intake cycles up to
+   BURST_TAIL after them counted inside */
+static void *burst_read(void *chan, long start, long stop, const char *bank, const char *nn, unsigned frame,
+                        long burst_from, long burst_to, double sigma, uint64_t noise_seed, struct burst_stats *st) {
+  void *m = als_mdl_create();
+  als_model_t *model = (als_model_t *)m;
+  const char *paths[2] = {bank, nn};
+  long c, cycles = stop / 2 + 400, recent[32] = {0};
+  long n = 0, leak[2] = {0, 0};
+  struct xorshift g;
+  int p, i, lane;
+  xorshift_seed(&g, noise_seed);
+  for (p = 0; p < 2; p++)
+    if (paths[p] && paths[p][0]) load_bank_file(m, paths[p]);
+  als_mdl_apb_write(m, 0x0004, 4);
+  als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+  if (frame) als_mdl_apb_write(m, 0x0014, frame);
+  als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+  als_mdl_apb_write(m, 0x003C, burst_word);
+  for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+  for (c = 0; c < cycles; c++) {
+    long k = 2 * c;
+    int gate = k >= start && k < stop, x[2][2];
+    const als_loop_t *l = &model->itr.loop;
+    for (lane = 0; lane < 2; lane++) {
+      x[0][lane] = als_chan_sample(chan, 1, k + lane);
+      x[1][lane] = als_chan_sample(chan, 2, k + lane);
+      if (k >= burst_from && k < burst_to && sigma > 0) {
+        x[0][lane] = burst_sample(&g, x[0][lane], sigma);
+        x[1][lane] = burst_sample(&g, x[1][lane], sigma);
+      }
+    }
+    als_mdl_cycle(m, 1, x[0][0], x[0][1], x[1][0], x[1][1], gate);
+    if (!gate || !model->itr.in_read) continue;
+    for (lane = 0; lane < 2; lane++)
+      if (model->itr.slots[c & 63].kind[lane]) st->slips++;
+    st->holds += l->burst_start;
+    st->held += l->burst_held;
+    if (l->trk_seen) {
+      int e = l->trk_err < 0 ? -l->trk_err : l->trk_err;
+      long intake = c - ALS_LOOP_DLY_TRK;
+      int inside = burst_to > burst_from && 2 * intake >= burst_from - 2 && 2 * intake < burst_to + 2 * BURST_TAIL;
+      st->trk++;
+      st->hist[e > 1024 ? 1024 : e]++;
+      recent[n++ & 31] = e;
+      for (i = 0; i < BURST_SUMS; i++) {
+        long sum = 0;
+        int j;
+        if (burst_sum_len[i] < 0) {
+          long *acc = &leak[-burst_sum_len[i] - 3];
+          *acc += e - (*acc >> -burst_sum_len[i]);
+          sum = *acc;
+        }
+        for (j = 0; j < burst_sum_len[i]; j++) sum += recent[(n - 1 - j) & 31];
+        if (inside && sum > st->sum_worst_in[i]) st->sum_worst_in[i] = sum;
+        if (!inside && sum > st->sum_worst_out[i]) st->sum_worst_out[i] = sum;
+      }
+      for (i = 0; i < 12; i++) st->over[i] += e > burst_levels[i];
+      if (inside && e > st->worst_in) st->worst_in = e;
+      if (!inside && e > st->worst_out) st->worst_out = e;
+      if (inside && st->first_over_in < 0 && e > 256) st->first_over_in = (int)(2 * intake - burst_from);
+    }
+  }
+  als_mdl_flush(m);
+  return m;
+}
+
+/* pass-1 errors of track t outside the data bits from..to - 1 of sector 0 */
+static long burst_errors(void *chan, void *m, const long spare_from[2], const long spare_to[2], long bits[2],
+                         long errors[2]) {
+  int sector[2] = {-1, -1}, lo, hi, llr[2], t;
+  long pos[2] = {0, 0};
+  while (als_mdl_step1_pop(m, &lo, &hi, &llr[0], &llr[1])) {
+    unsigned ulo = (unsigned)lo;
+    int type = (int)(ulo & 3u);
+    for (t = 0; t < 2; t++) {
+      int flags = (int)(ulo >> (t ? SR_DAT2 : SR_DAT1)) & 7;
+      long at;
+      if (type == ALS_ST_PAD || type == (t ? ALS_ST_SLIP1 : ALS_ST_SLIP2) || !(flags & 1)) continue;
+      if (flags & 2) {
+        sector[t]++;
+        pos[t] = 0;
+      }
+      at = pos[t]++;
+      if (sector[t] == 0 && at >= spare_from[t] && at < spare_to[t]) continue;
+      errors[t] += (llr[t] > 0) != als_chan_bit(chan, t + 1, (int)(media_sector_start(sector[t]) + HEADER_BITS + at));
+      bits[t]++;
+    }
+  }
+  return errors[0] + errors[1];
+}
+
+static int run_loop_burst(int argc, char **argv) {
+  const char *bank = argv[0], *nn_bank = argv[1];
+  struct burst_stats total[3];
+  const char *kinds[3] = {"lock", "ber", "wrap"};
+  int a, s, t, result = 0;
+  memset(total, 0, sizeof(total));
+  for (t = 0; t < 3; t++) total[t].first_over_in = -1;
+  for (a = 2; a < argc; a++) {
+    int seed = 0, kind;
+    double offset = 0, value = 0, sigma = 0;
+    char what[16];
+    struct burst_stats st;
+    void *chan, *m;
+    long start = READ_LEAD, stop, from = -1, to = -1;
+    int sectors;
+    if (!strncmp(argv[a], "burst=", 6)) {
+      burst_word = (unsigned)strtoul(argv[a] + 6, NULL, 0);
+      continue;
+    }
+    if (sscanf(argv[a], "%15[a-z]:%d:%lf:%lf", what, &seed, &value, &sigma) < 3) return 2;
+    for (kind = 0; kind < 3 && strcmp(what, kinds[kind]); kind++)
+      ;
+    if (kind == 3) return 2;
+    memset(&st, 0, sizeof(st));
+    st.first_over_in = -1;
+    chan = als_chan_create(seed);
+    sectors = kind == 1 ? 6 : (kind == 0 ? 3 : 2);
+    if (kind == 1) {
+      als_twin_media_channel(chan, value);
+    } else {
+      offset = value;
+      if (kind == 2) als_chan_set(chan, "noiseless", 1.0);
+      als_chan_set(chan, "t2_offset", offset);
+      als_chan_set(chan, "t2_phase", lock_phase_of(seed));
+    }
+    for (s = 0; s <= sectors; s++)
+      for (t = 1; t <= 2; t++) als_chan_write_sector(chan, t, PREAMBLE, SYNC_MARK, SECTOR_BITS, ALS_CHAN_RANDOM);
+    stop = (media_sector_start(sectors) + 128) & ~1L;
+    if (kind == 2) {
+      long wrap = HEADER_BITS + BURST_AFTER;
+      while (als_chan_true_tau(chan, wrap + 1) > als_chan_true_tau(chan, wrap) - 0.5) wrap++;
+      from = (wrap - BURST_LEAD) & ~1L;
+      to = from + BURST_SAMPLES;
+    }
+    m = burst_read(chan, start, stop, bank, kind == 1 ? nn_bank : NULL, kind == 1 ? MEDIA_FRAME : 0, from, to, sigma,
+                   (uint64_t)seed * 7 + 6, &st);
+    if (kind == 2) {
+      struct burst_stats clean;
+      long spare_from[2] = {from - HEADER_BITS - 128, from - HEADER_BITS - 144};
+      long spare_to[2] = {to - HEADER_BITS + 128, to - HEADER_BITS + 2048 + 16};
+      long bits[2] = {0, 0}, errors[2] = {0, 0};
+      void *m0;
+      memset(&clean, 0, sizeof(clean));
+      clean.first_over_in = -1;
+      m0 = burst_read(chan, start, stop, bank, NULL, 0, -1, -1, 0, 0, &clean);
+      burst_errors(chan, m, spare_from, spare_to, bits, errors);
+      printf("wrap seed %d offset %+.0e sigma %.0f burst samples %ld to %ld: first |et| over 256 at sample %+d of the "
+             "burst, track-2 slips %ld (%ld without the burst), pass-1 errors outside the spared bits %ld of %ld "
+             "(track 1) and %ld of %ld (track 2)\n",
+             seed, offset, sigma, from, to - 1, st.first_over_in, st.slips, clean.slips, errors[0], bits[0], errors[1],
+             bits[1]);
+      if (st.slips != clean.slips || errors[0] || errors[1]) result = 1;
+      als_mdl_free(m0);
+    }
+    snprintf(what, sizeof what, "%s", kinds[kind]);
+    {
+      char label[96];
+      snprintf(label, sizeof label, "%s seed %d %s %g", kinds[kind], seed, kind == 1 ? "snr" : "offset", value);
+      burst_stats_print(label, &st, kind == 2);
+    }
+    total[kind].trk += st.trk;
+    total[kind].holds += st.holds;
+    total[kind].held += st.held;
+    for (t = 0; t < 12; t++) total[kind].over[t] += st.over[t];
+    for (t = 0; t <= 1024; t++) total[kind].hist[t] += st.hist[t];
+    if (st.worst_out > total[kind].worst_out) total[kind].worst_out = st.worst_out;
+    for (t = 0; t < BURST_SUMS; t++)
+      if (st.sum_worst_out[t] > total[kind].sum_worst_out[t]) total[kind].sum_worst_out[t] = st.sum_worst_out[t];
+    fflush(stdout);
+    als_mdl_free(m);
+    als_chan_free(chan);
+  }
+  for (t = 0; t < 2; t++)
+    if (total[t].trk) burst_stats_print(t ? "all ber reads" : "all lock reads", &total[t], 0);
+  printf("BURST 0x%08X\n", burst_word);
+  return result;
+}
+
 int main(int argc, char **argv) {
   struct als_twin_config cfg;
 
@@ -1256,7 +1511,9 @@ int main(int argc, char **argv) {
                     "       run_twin loop-freq bank-file sectors seed:offset ... |\n"
                     "       run_twin loop-lock bank-file sectors seed:offset ... |\n"
                     "       run_twin loop-hangup bank-file start|reacq first-seed seeds offset error [reg=a:v] |\n"
-                    "       run_twin lms bank-file nn-bank-file seed:random ...\n");
+                    "       run_twin lms bank-file nn-bank-file seed:random ... |\n"
+                    "       run_twin loop-burst bank-file nn-bank-file [burst=word] lock:seed:offset|ber:seed:snr|"
+                    "wrap:seed:offset:sigma ...\n");
     return 2;
   }
   if (!strcmp(argv[1], "dump")) return run_dump(argc - 2, argv + 2);
@@ -1267,6 +1524,7 @@ int main(int argc, char **argv) {
   if (!strcmp(argv[1], "loop-lock")) return argc < 5 ? 2 : run_loop_lock(argc - 2, argv + 2);
   if (!strcmp(argv[1], "loop-hangup")) return argc < 8 ? 2 : run_loop_hangup(argc - 2, argv + 2);
   if (!strcmp(argv[1], "lms")) return argc < 5 ? 2 : run_lms(argc - 2, argv + 2);
+  if (!strcmp(argv[1], "loop-burst")) return argc < 5 ? 2 : run_loop_burst(argc - 2, argv + 2);
   if (als_twin_load_bank(&cfg, argv[2])) {
     fprintf(stderr, "cannot read bank %s\n", argv[2]);
     return 2;
