@@ -18,6 +18,7 @@
 #define ALS_LOCK 0x0030u
 #define ALS_GEAR 0x0034u
 #define ALS_TONE 0x0038u
+#define ALS_BURST 0x003Cu
 #define ALS_SATCNT1 0x0040u
 #define ALS_SATCNT2 0x0044u
 #define ALS_MISSCNT1 0x0048u
@@ -27,6 +28,7 @@
 #define ALS_ENDCNT1 0x0058u
 #define ALS_ENDCNT2 0x005Cu
 #define ALS_CAPPOS 0x0060u
+#define ALS_HOLDCNT 0x0064u
 
 /* reset values */
 #define ALS_ID_VALUE 0x414C5301u
@@ -41,6 +43,7 @@
 #define ALS_LOCK_RESET 0x0C280330u
 #define ALS_GEAR_RESET 0x03FF0005u
 #define ALS_TONE_RESET 0x04100805u
+#define ALS_BURST_RESET 0x40100381u
 
 /* CTRL */
 #define ALS_CTRL_LMS_EN (1u << 0)
@@ -98,6 +101,9 @@
 #define ALS_TONE_VALUE(en, xacq, thr, len, cross)                                     \
   (((en) & 0x1u) | (((xacq) & 0x1u) << 2) | (((thr) & 0x3Fu) << 8) | (((len) & 0x1Fu) << 16) | \
    (((cross) & 0xFu) << 24))
+#define ALS_BURST_EN (1u << 0)
+#define ALS_BURST_VALUE(en, thr, len, max) \
+  (((en) & 0x1u) | (((thr) & 0x3FFu) << 4) | (((len) & 0xFFu) << 16) | (((max) & 0xFFu) << 24))
 
 /* coefficient banks */
 #define ALS_BANK0 0x1000u

@@ -43,6 +43,10 @@ module als_csr (
     output wire [ 5:0] csr_tone_thr_o,
     output wire [ 4:0] csr_tone_len_o,
     output wire [ 3:0] csr_tone_cross_o,
+    output wire        csr_burst_en_o,
+    output wire [ 9:0] csr_burst_thr_o,
+    output wire [ 7:0] csr_burst_len_o,
+    output wire [ 7:0] csr_burst_max_o,
 
     // framing
     output wire [ 9:0] csr_pre_det_o,
@@ -67,6 +71,7 @@ module als_csr (
 
     // status
     input wire       itr_lock_i,
+    input wire       itr_burst_i,
     input wire [1:0] frm_fs1_i,
     input wire [1:0] frm_fs2_i,
     input wire       frm_busy_i,
@@ -111,6 +116,7 @@ module als_csr (
   localparam [31:0] LOCK_RESET = 32'h0C28_0330;
   localparam [31:0] GEAR_RESET = 32'h03FF_0005;
   localparam [31:0] TONE_RESET = 32'h0410_0805;
+  localparam [31:0] BURST_RESET = 32'h4010_0381;
   localparam [31:0] PREEQ_RESET = 32'h0000_4000;
   localparam integer NN_NUM = ALS_NN_W_NUM + ALS_NN_B_NUM;
   localparam integer STICKY_W = 15;
@@ -134,6 +140,7 @@ module als_csr (
   localparam [15:0] A_LOCK = 16'h0030;
   localparam [15:0] A_GEAR = 16'h0034;
   localparam [15:0] A_TONE = 16'h0038;
+  localparam [15:0] A_BURST = 16'h003C;
   localparam [15:0] A_SATCNT1 = 16'h0040;
   localparam [15:0] A_SATCNT2 = 16'h0044;
   localparam [15:0] A_MISSCNT1 = 16'h0048;
@@ -143,6 +150,7 @@ module als_csr (
   localparam [15:0] A_ENDCNT1 = 16'h0058;
   localparam [15:0] A_ENDCNT2 = 16'h005C;
   localparam [15:0] A_CAPPOS = 16'h0060;
+  localparam [15:0] A_HOLDCNT = 16'h0064;
 
   // control registers
   reg                 lms_en_q;
@@ -158,6 +166,7 @@ module als_csr (
   reg  [        31:0] lock_q;
   reg  [        25:0] gear_q;
   reg  [        27:0] tone_q;
+  reg  [        31:0] burst_q;
   reg  [        31:0] tgt_own_q                                   [         0:1];
   reg  [        31:0] tgt_cross_q                                 [         0:1];
   reg  [         7:0] nn_q                                        [0:2*NN_NUM-1];
@@ -179,6 +188,7 @@ module als_csr (
   wire [   CNT_W-1:0] drop_cnt2_q;
   wire [   CNT_W-1:0] end_cnt1_q;
   wire [   CNT_W-1:0] end_cnt2_q;
+  wire [   CNT_W-1:0] hold_cnt_q;
 
   // apb access phase, one wait state
   reg                 wait_q;
@@ -294,6 +304,7 @@ module als_csr (
       A_LOCK: reg_rdata_s0 = lock_q;
       A_GEAR: reg_rdata_s0 = {6'd0, gear_q};
       A_TONE: reg_rdata_s0 = {4'd0, tone_q};
+      A_BURST: reg_rdata_s0 = burst_q;
       A_SATCNT1: reg_rdata_s0 = {16'd0, sat_cnt1_q};
       A_SATCNT2: reg_rdata_s0 = {16'd0, sat_cnt2_q};
       A_MISSCNT1: reg_rdata_s0 = {16'd0, miss_cnt1_q};
@@ -303,6 +314,7 @@ module als_csr (
       A_ENDCNT1: reg_rdata_s0 = {16'd0, end_cnt1_q};
       A_ENDCNT2: reg_rdata_s0 = {16'd0, end_cnt2_q};
       A_CAPPOS: reg_rdata_s0 = {{(32 - ALS_CAP_POS_W) {1'b0}}, cap_pos};
+      A_HOLDCNT: reg_rdata_s0 = {16'd0, hold_cnt_q};
       default: reg_hit_s0 = 1'b0;
     endcase
   end
@@ -414,6 +426,15 @@ module als_csr (
         };
         default: ;
       endcase
+    end
+  end
+
+  // burst hold fields
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_q <= BURST_RESET;
+    end else if (wr_reg && addr_s0 == A_BURST) begin
+      burst_q <= {pwdata_i[31:16], 2'd0, pwdata_i[13:4], 3'd0, pwdata_i[0]};
     end
   end
 
@@ -544,6 +565,7 @@ module als_csr (
   wire clr_drop2 = wr_done_s0 && (addr_s0 == A_DROPCNT2);
   wire clr_end1 = wr_done_s0 && (addr_s0 == A_ENDCNT1);
   wire clr_end2 = wr_done_s0 && (addr_s0 == A_ENDCNT2);
+  wire clr_hold = wr_done_s0 && (addr_s0 == A_HOLDCNT);
 
   als_csr_counter u_sat_cnt1 (
       .clk  (clk),
@@ -609,6 +631,14 @@ module als_csr (
       .cnt_o(end_cnt2_q)
   );
 
+  als_csr_counter u_hold_cnt (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr_i(clr_hold),
+      .inc_i({1'b0, itr_burst_i}),
+      .cnt_o(hold_cnt_q)
+  );
+
   // configuration outputs
   assign csr_lms_en_o = lms_en_q;
   assign csr_lms_kd_o = lms_kd_q;
@@ -630,6 +660,10 @@ module als_csr (
   assign csr_tone_thr_o = tone_q[13:8];
   assign csr_tone_len_o = tone_q[20:16];
   assign csr_tone_cross_o = tone_q[27:24];
+  assign csr_burst_en_o = burst_q[0];
+  assign csr_burst_thr_o = burst_q[13:4];
+  assign csr_burst_len_o = burst_q[23:16];
+  assign csr_burst_max_o = burst_q[31:24];
   assign csr_pre_det_o = frame_q[9:0];
   assign csr_sync_win_o = frame_q[25:16];
   assign csr_sync_tol_o = frame_q[30:28];

@@ -76,6 +76,13 @@ localparam integer ALS_TONE_DLY = 13;
 localparam integer ALS_TONE_KICK_CYCLES = 2;
 localparam integer ALS_TONE_KICK_SHIFT = 16;
 
+// burst hold
+localparam integer ALS_BURST_THR_W = 10;
+localparam integer ALS_BURST_LEN_W = 8;
+localparam integer ALS_BURST_DECAY = 4;
+localparam integer ALS_BURST_SUM_W = 15;
+localparam integer ALS_BURST_RUN_W = 10;
+
 // fixed pipeline offsets
 localparam integer ALS_INTAKE_LAT = 2;
 localparam integer ALS_ITR_LAT = 6;

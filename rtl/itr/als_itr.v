@@ -25,6 +25,10 @@ module als_itr (
     input wire [ 5:0] csr_tone_thr_i,
     input wire [ 4:0] csr_tone_len_i,
     input wire [ 3:0] csr_tone_cross_i,
+    input wire        csr_burst_en_i,
+    input wire [ 9:0] csr_burst_thr_i,
+    input wire [ 7:0] csr_burst_len_i,
+    input wire [ 7:0] csr_burst_max_i,
 
     input wire        frm_ted_vld_i,
     input wire [10:0] frm_ted_i,
@@ -37,7 +41,8 @@ module als_itr (
     output wire        itr_rd_o,
     output wire        itr_sor_o,
     output wire        itr_bank_o,
-    output wire        itr_lock_o
+    output wire        itr_lock_o,
+    output wire        itr_burst_o
 );
 
   `include "als_defs.vh"
@@ -80,7 +85,10 @@ module als_itr (
 
   // loop filter and phase accumulator
   wire [ALS_TED_W-1:0] ted_acq_s10;
-  wire                 hold_s10;
+  wire                 tone_hold_s10;
+  wire                 burst_hold_s10;
+  wire                 trk_s10;
+  wire                 hold_s10 = tone_hold_s10 || burst_hold_s10;
   wire                 kick_s13;
   wire [          5:0] kick_est_s13;
   wire [ALS_TAU_W-1:0] w_s2;
@@ -107,10 +115,28 @@ module als_itr (
       .frm_pre2_i        (frm_pre2_i),
       .ted_acq_s10_i     (ted_acq_s10),
       .itr_hold_s10_i    (hold_s10),
+      .itr_burst_s10_i   (burst_hold_s10),
       .itr_kick_s13_i    (kick_s13),
       .itr_kick_est_s13_i(kick_est_s13),
       .itr_w_s2_o        (w_s2),
-      .itr_lock_s3_o     (lock_s3)
+      .itr_lock_s3_o     (lock_s3),
+      .itr_trk_s10_o     (trk_s10)
+  );
+
+  // burst hold, on tracking cycles only
+  als_itr_burst u_burst (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .eq_xrd_i             (eq_xrd_i),
+      .eq_xsor_i            (eq_xsor_i),
+      .csr_burst_en_i       (csr_burst_en_i),
+      .csr_burst_thr_i      (csr_burst_thr_i),
+      .csr_burst_len_i      (csr_burst_len_i),
+      .csr_burst_max_i      (csr_burst_max_i),
+      .itr_trk_s10_i        (trk_s10),
+      .frm_ted_i            (frm_ted_i),
+      .itr_burst_hold_s10_o (burst_hold_s10),
+      .itr_burst_start_s11_o(itr_burst_o)
   );
 
   wire [            3:0] kind_s4;
@@ -249,7 +275,7 @@ module als_itr (
       .csr_tone_len_i    (csr_tone_len_i),
       .csr_tone_cross_i  (csr_tone_cross_i),
       .csr_acq_len_i     (csr_acq_len_i),
-      .itr_hold_s10_o    (hold_s10),
+      .itr_hold_s10_o    (tone_hold_s10),
       .itr_kick_s13_o    (kick_s13),
       .itr_kick_est_s13_o(kick_est_s13)
   );

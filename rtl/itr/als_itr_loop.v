@@ -22,11 +22,13 @@ module als_itr_loop (
     input wire        frm_pre2_i,
     input wire [10:0] ted_acq_s10_i,
     input wire        itr_hold_s10_i,
+    input wire        itr_burst_s10_i,
     input wire        itr_kick_s13_i,
     input wire [ 5:0] itr_kick_est_s13_i,
 
     output reg  [27:0] itr_w_s2_o,
-    output wire        itr_lock_s3_o
+    output wire        itr_lock_s3_o,
+    output wire        itr_trk_s10_o
 );
 
   `include "als_defs.vh"
@@ -215,27 +217,34 @@ module als_itr_loop (
   reg [ALS_TED_W-1:0] ted_s2;
   reg                 trk_s1;
   reg                 trk_s2;
+  reg                 burst_s1;
+  reg                 burst_s2;
   reg [  COUNT_W-1:0] count_q;
   reg                 lock_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ted_s1 <= {ALS_TED_W{1'b0}};
-      ted_s2 <= {ALS_TED_W{1'b0}};
-      trk_s1 <= 1'b0;
-      trk_s2 <= 1'b0;
+      ted_s1   <= {ALS_TED_W{1'b0}};
+      ted_s2   <= {ALS_TED_W{1'b0}};
+      trk_s1   <= 1'b0;
+      trk_s2   <= 1'b0;
+      burst_s1 <= 1'b0;
+      burst_s2 <= 1'b0;
     end else begin
-      ted_s1 <= frm_ted_i;
-      ted_s2 <= ted_s1;
-      trk_s1 <= trk_mode && !itr_hold_s10_i;
-      trk_s2 <= trk_s1;
+      ted_s1   <= frm_ted_i;
+      ted_s2   <= ted_s1;
+      trk_s1   <= trk_mode && !itr_hold_s10_i;
+      trk_s2   <= trk_s1;
+      burst_s1 <= trk_mode && itr_burst_s10_i;
+      burst_s2 <= burst_s1;
     end
   end
 
   wire signed [ALS_TED_W:0] ted_value = {ted_s2[ALS_TED_W-1], ted_s2};
   wire signed [ALS_TED_W:0] lock_thr = {{(ALS_TED_W - 7) {1'b0}}, csr_lock_thr_i};
-  wire lock_count = eq_xrd_i && trk_s2 && age_port >= TRK_DLY;
-  wire lock_inside = ted_value <= lock_thr && ted_value >= -lock_thr;
+  // an error of the burst hold counts as one outside LOCK_THR
+  wire lock_count = eq_xrd_i && (trk_s2 || burst_s2) && age_port >= TRK_DLY;
+  wire lock_inside = !burst_s2 && ted_value <= lock_thr && ted_value >= -lock_thr;
   wire [COUNT_W-1:0] lock_down = {{(COUNT_W - 4) {1'b0}}, csr_lock_down_i};
   reg [COUNT_W-1:0] count_next;
 
@@ -265,5 +274,6 @@ module als_itr_loop (
   end
 
   assign itr_lock_s3_o = lock_q;
+  assign itr_trk_s10_o = trk_mode;
 
 endmodule

@@ -79,6 +79,10 @@ module als_top (
   wire [5:0] csr_tone_thr;
   wire [4:0] csr_tone_len;
   wire [3:0] csr_tone_cross;
+  wire csr_burst_en;
+  wire [9:0] csr_burst_thr;
+  wire [7:0] csr_burst_len;
+  wire [7:0] csr_burst_max;
   wire [9:0] csr_pre_det;
   wire [9:0] csr_sync_win;
   wire [2:0] csr_sync_tol;
@@ -105,6 +109,7 @@ module als_top (
   wire itr_sor;
   wire itr_bank;
   wire itr_lock;
+  wire itr_burst;
 
   // equalizer to framing
   wire [15:0] eq_y1;
@@ -226,6 +231,10 @@ module als_top (
       .csr_tone_thr_o  (csr_tone_thr),
       .csr_tone_len_o  (csr_tone_len),
       .csr_tone_cross_o(csr_tone_cross),
+      .csr_burst_en_o  (csr_burst_en),
+      .csr_burst_thr_o (csr_burst_thr),
+      .csr_burst_len_o (csr_burst_len),
+      .csr_burst_max_o (csr_burst_max),
       .csr_pre_det_o   (csr_pre_det),
       .csr_sync_win_o  (csr_sync_win),
       .csr_sync_tol_o  (csr_sync_tol),
@@ -242,6 +251,7 @@ module als_top (
       .csr_nns0_o      (csr_nns0),
       .csr_nns1_o      (csr_nns1),
       .itr_lock_i      (itr_lock),
+      .itr_burst_i     (itr_burst),
       .frm_fs1_i       (frm_fs1),
       .frm_fs2_i       (frm_fs2),
       .frm_busy_i      (frm_busy),
@@ -345,6 +355,10 @@ module als_top (
       .csr_tone_thr_i  (csr_tone_thr),
       .csr_tone_len_i  (csr_tone_len),
       .csr_tone_cross_i(csr_tone_cross),
+      .csr_burst_en_i  (csr_burst_en),
+      .csr_burst_thr_i (csr_burst_thr),
+      .csr_burst_len_i (csr_burst_len),
+      .csr_burst_max_i (csr_burst_max),
       .frm_ted_vld_i   (frm_ted_vld),
       .frm_ted_i       (frm_ted),
       .frm_pre2_i      (frm_pre2),
@@ -355,7 +369,8 @@ module als_top (
       .itr_rd_o        (itr_rd),
       .itr_sor_o       (itr_sor),
       .itr_bank_o      (itr_bank),
-      .itr_lock_o      (itr_lock)
+      .itr_lock_o      (itr_lock),
+      .itr_burst_o     (itr_burst)
   );
 
   als_frm u_frm (
