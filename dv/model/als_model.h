@@ -94,7 +94,7 @@ void als_mdl_itr_config(void *h, int acq_kp, int acq_ki, int trk_kp, int trk_ki,
 void als_mdl_itr_gear(void *h, unsigned gear);
 /* TONE register word, EN [0], XACQ [2], THR [13:8], LEN [20:16], CROSS [27:24] */
 void als_mdl_itr_tone(void *h, unsigned tone);
-/* BURST register word, EN [0], THR [13:4], LEN [23:16] */
+/* BURST register word, EN [0], THR [13:4], LEN [23:16], MAX [31:24] */
 void als_mdl_itr_burst(void *h, unsigned burst);
 void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, int ted_trk, int ted_trk_vld,
                        int *kind, int *bin, int *n, int *r1, int *r2, int *lock);

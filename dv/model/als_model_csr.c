@@ -92,6 +92,7 @@ void als_csr_loop_cfg(const als_csr_t *r, als_loop_cfg_t *cfg)
     cfg->burst_en = r->burst & 1;
     cfg->burst_thr = (r->burst >> ALS_BURST_THR_LSB) & 1023;
     cfg->burst_len = (r->burst >> ALS_BURST_LEN_LSB) & 255;
+    cfg->burst_max = (r->burst >> ALS_BURST_MAX_LSB) & 255;
     cfg->preeq[0] = als_sext(r->preeq, 8);
     cfg->preeq[1] = als_sext(r->preeq >> 8, 8);
     cfg->preeq[2] = als_sext(r->preeq >> 16, 8);

@@ -180,10 +180,11 @@ int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state,
 #define ALS_GEAR_RESET 0x03FF0005u
 #define ALS_TONE_RESET 0x04100805u
 #define ALS_TONE_MASK 0x0F1F3F05u
-#define ALS_BURST_RESET 0x00100381u
-#define ALS_BURST_MASK 0x00FF3FF1u
+#define ALS_BURST_RESET 0x40100381u
+#define ALS_BURST_MASK 0xFFFF3FF1u
 #define ALS_BURST_THR_LSB 4
 #define ALS_BURST_LEN_LSB 16
+#define ALS_BURST_MAX_LSB 24
 #define ALS_BURST_DECAY 4
 #define ALS_TONE_LEVEL 2048
 #define ALS_TONE_DLY 13
@@ -210,6 +211,7 @@ typedef struct {
     int burst_en;
     int burst_thr;
     int burst_len;
+    int burst_max;
 } als_loop_cfg_t;
 
 typedef struct {
@@ -241,6 +243,8 @@ typedef struct {
     int64_t kick_start;
     int64_t burst_sum;
     int burst_left;
+    int burst_run;
+    int burst_barred;
     int trk_seen;
     int trk_err;
     int burst_held;

@@ -163,6 +163,8 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     int kt;
     int lane;
     int trigger;
+    int over;
+    int in_hold;
     int64_t x;
 
     l->err_acq_vld[slot] = 0;
@@ -176,18 +178,28 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
         }
 
     /* Burst hold over the detecting cycle and the BURST_LEN intake cycles after it. The sum decays by 1/16 in
-       every tracking cycle, so it is about 16 times the mean |et| of the latest errors. */
+       every tracking cycle, so it is about 16 times the mean |et| of the latest errors. A hold ends after
+       4 MAX intake cycles, and no hold starts again until a tracking error leaves the sum at or below the
+       threshold. */
     if (trk_vld)
         l->burst_sum += (et < 0 ? -et : et) - (l->burst_sum >> ALS_BURST_DECAY);
-    trigger = cfg->burst_en && trk_vld && l->burst_sum > ((int64_t)cfg->burst_thr << ALS_BURST_DECAY);
+    over = cfg->burst_en && trk_vld && l->burst_sum > ((int64_t)cfg->burst_thr << ALS_BURST_DECAY);
+    trigger = over && !l->burst_barred;
+    in_hold = trigger || l->burst_left > 0;
     l->trk_seen = trk_vld;
     l->trk_err = (int)et;
     l->burst_start = trigger && l->burst_left == 0;
-    l->burst_held = trk_vld && (trigger || l->burst_left > 0);
-    if (trigger)
-        l->burst_left = cfg->burst_len;
-    else if (l->burst_left > 0)
-        l->burst_left--;
+    l->burst_held = trk_vld && in_hold;
+    if (in_hold && l->burst_run + 1 >= 4 * cfg->burst_max) {
+        l->burst_left = 0;
+        l->burst_run = 0;
+        l->burst_barred = 1;
+    } else {
+        l->burst_left = trigger ? cfg->burst_len : (l->burst_left > 0 ? l->burst_left - 1 : 0);
+        l->burst_run = in_hold ? l->burst_run + 1 : 0;
+        if (trk_vld && !over)
+            l->burst_barred = 0;
+    }
     if (l->burst_held) {
         trk_vld = 0;
         et = 0;
@@ -213,9 +225,9 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     if (trk_vld && l->gear_count < cfg->gear_len)
         l->gear_count++;
 
-    /* lock count */
-    if (trk_vld) {
-        if (et <= cfg->lock_thr && et >= -cfg->lock_thr)
+    /* lock count, where a held error counts as one outside LOCK_THR */
+    if (trk_vld || l->burst_held) {
+        if (trk_vld && et <= cfg->lock_thr && et >= -cfg->lock_thr)
             l->lock_count = l->lock_count < ALS_LOCK_MAX ? l->lock_count + 1 : ALS_LOCK_MAX;
         else
             l->lock_count = l->lock_count > cfg->lock_down ? l->lock_count - cfg->lock_down : 0;
@@ -446,6 +458,7 @@ static void loop_cfg_default(als_loop_cfg_t *cfg)
     cfg->burst_en = (int)(ALS_BURST_RESET & 1u);
     cfg->burst_thr = (int)((ALS_BURST_RESET >> ALS_BURST_THR_LSB) & 1023u);
     cfg->burst_len = (int)((ALS_BURST_RESET >> ALS_BURST_LEN_LSB) & 255u);
+    cfg->burst_max = (int)((ALS_BURST_RESET >> ALS_BURST_MAX_LSB) & 255u);
 }
 
 void *als_mdl_itr_create(void)
@@ -502,6 +515,7 @@ void als_mdl_itr_burst(void *h, unsigned burst)
     u->it.cfg.burst_en = (int)(burst & 1u);
     u->it.cfg.burst_thr = (int)((burst >> ALS_BURST_THR_LSB) & 1023u);
     u->it.cfg.burst_len = (int)((burst >> ALS_BURST_LEN_LSB) & 255u);
+    u->it.cfg.burst_max = (int)((burst >> ALS_BURST_MAX_LSB) & 255u);
 }
 
 void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, int ted_trk, int ted_trk_vld,

@@ -78,12 +78,14 @@ loop-lock: $(CHAN_BUILD)/run_twin
 	$(CHAN_BUILD)/run_twin loop-lock dv/tests/cases/bank_default.txt 3 $(LOOP_GEAR_ARG) $(LOCK_SEEDS)
 
 # the burst hold on the bit-exact model: the tracking errors and their decaying sums, and the holds, on the reads
-# of make lock and make ber, and the reads of wrap_noise_burst replayed on ten seeds with bursts of sigma 10 and 40
+# of make lock and make ber, the reads of wrap_noise_burst replayed on ten seeds with bursts of sigma 10 and 40, and
+# the lock_loss reads (a half-bit step at bit 300 of the second preamble) on four seeds
 LOCK_READS = $(shell awk '$$1 == "lock_pos" { printf " lock:%s:5e-4", $$2 } $$1 == "lock_neg" { printf " lock:%s:-5e-4", $$2 }' \
   dv/tests/lock_tests.txt)
 WRAP_READS := $(foreach s,99 11 13 15 17 19,wrap:$(s):5e-4:10 wrap:$(s):5e-4:40) \
   $(foreach s,12 14 16 18,wrap:$(s):-5e-4:10 wrap:$(s):-5e-4:40)
+LOSS_READS := loss:93:5e-4 loss:94:-5e-4 loss:201:5e-4 loss:203:-5e-4
 
 loop-burst: $(CHAN_BUILD)/run_twin
 	$(CHAN_BUILD)/run_twin loop-burst dv/tests/cases/bank_default.txt dv/tests/cases/nnp_bank.txt \
-	  $(foreach r,$(BER_READS),ber:$(r)) $(LOCK_READS) $(WRAP_READS)
+	  $(foreach r,$(BER_READS),ber:$(r)) $(LOCK_READS) $(WRAP_READS) $(LOSS_READS)

@@ -1247,6 +1247,8 @@ static int run_lms(int argc, char **argv) {
 #define BURST_SAMPLES 320
 #define BURST_TAIL 16
 #define BURST_SUMS 6
+#define LOSS_STEP_BIT 300
+#define LOSS_SPAN 8000
 
 static unsigned burst_word = ALS_BURST_RESET;
 /* sums over the last 4 to 32 tracking errors, then leaky sums acc += |et| - acc / 8 and / 16 */
@@ -1277,7 +1279,7 @@ static int burst_sample(struct xorshift *g, int sample, double sigma) {
 }
 
 struct burst_stats {
-  long trk, holds, held, over[12], slips;
+  long trk, holds, held, over[12], slips, step, fall, settle;
   int worst_out, worst_in, first_over_in;
   long sum_worst_out[BURST_SUMS], sum_worst_in[BURST_SUMS];
   long hist[1025];
@@ -1319,6 +1321,7 @@ static void *burst_read(void *chan, long start, long stop, const char *bank, con
   als_model_t *model = (als_model_t *)m;
   const char *paths[2] = {bank, nn};
   long c, cycles = stop / 2 + 400, recent[32] = {0};
+  int lock_prev = 0;
   long n = 0, leak[2] = {0, 0};
   struct xorshift g;
   int p, i, lane;
@@ -1345,6 +1348,11 @@ static void *burst_read(void *chan, long start, long stop, const char *bank, con
     }
     als_mdl_cycle(m, 1, x[0][0], x[0][1], x[1][0], x[1][1], gate);
     if (!gate || !model->itr.in_read) continue;
+    if (st->step >= 0 && st->fall < 0 && lock_prev && !l->lock && k >= st->step) st->fall = k - st->step;
+    if (st->step >= 0 && k >= st->step && k < st->step + LOSS_SPAN &&
+        fabs(wrap((double)l->tau / 16777216.0 - als_chan_true_tau(chan, k))) > LOCK_LIMIT)
+      st->settle = k - st->step;
+    lock_prev = l->lock;
     for (lane = 0; lane < 2; lane++)
       if (model->itr.slots[c & 63].kind[lane]) st->slips++;
     st->holds += l->burst_start;
@@ -1406,7 +1414,7 @@ static long burst_errors(void *chan, void *m, const long spare_from[2], const lo
 static int run_loop_burst(int argc, char **argv) {
   const char *bank = argv[0], *nn_bank = argv[1];
   struct burst_stats total[3];
-  const char *kinds[3] = {"lock", "ber", "wrap"};
+  const char *kinds[4] = {"lock", "ber", "wrap", "loss"};
   int a, s, t, result = 0;
   memset(total, 0, sizeof(total));
   for (t = 0; t < 3; t++) total[t].first_over_in = -1;
@@ -1423,13 +1431,22 @@ static int run_loop_burst(int argc, char **argv) {
       continue;
     }
     if (sscanf(argv[a], "%15[a-z]:%d:%lf:%lf", what, &seed, &value, &sigma) < 3) return 2;
-    for (kind = 0; kind < 3 && strcmp(what, kinds[kind]); kind++)
+    for (kind = 0; kind < 4 && strcmp(what, kinds[kind]); kind++)
       ;
-    if (kind == 3) return 2;
+    if (kind == 4) return 2;
     memset(&st, 0, sizeof(st));
     st.first_over_in = -1;
+    st.step = -1;
+    st.fall = -1;
     chan = als_chan_create(seed);
     sectors = kind == 1 ? 6 : (kind == 0 ? 3 : 2);
+    if (kind == 3) {
+      /* a half-bit track-2 step at bit 300 of the second preamble, after its interval, as in lock_loss_pos */
+      st.step = media_sector_start(1) + LOSS_STEP_BIT;
+      als_chan_set(chan, "t2_step", -0.5);
+      als_chan_set(chan, "t2_step_bit", (double)st.step);
+      st.step = (long)ceil(als_chan_t2_instant(chan, st.step));
+    }
     if (kind == 1) {
       als_twin_media_channel(chan, value);
     } else {
@@ -1467,11 +1484,22 @@ static int run_loop_burst(int argc, char **argv) {
       if (st.slips != clean.slips || errors[0] || errors[1]) result = 1;
       als_mdl_free(m0);
     }
-    snprintf(what, sizeof what, "%s", kinds[kind]);
+    if (kind == 3) {
+      printf("loss seed %d offset %+.0e: T2_LOCK fell %ld bits after the step (limit 256), phase error within %.1f bit "
+             "from %ld bits after it, holds %ld, held cycles %ld\n",
+             seed, offset, st.fall, LOCK_LIMIT, st.settle, st.holds, st.held);
+      if (st.fall < 0 || st.fall > 256) result = 1;
+    }
     {
       char label[96];
       snprintf(label, sizeof label, "%s seed %d %s %g", kinds[kind], seed, kind == 1 ? "snr" : "offset", value);
       burst_stats_print(label, &st, kind == 2);
+    }
+    if (kind == 3) {
+      fflush(stdout);
+      als_mdl_free(m);
+      als_chan_free(chan);
+      continue;
     }
     total[kind].trk += st.trk;
     total[kind].holds += st.holds;
