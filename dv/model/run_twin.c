@@ -1460,7 +1460,7 @@ static int run_loop_burst(int argc, char **argv) {
     stop = (media_sector_start(sectors) + 128) & ~1L;
     if (kind == 2) {
       long wrap = HEADER_BITS + BURST_AFTER;
-      while (als_chan_true_tau(chan, wrap + 1) > als_chan_true_tau(chan, wrap) - 0.5) wrap++;
+      while (fabs(als_chan_true_tau(chan, wrap + 1) - als_chan_true_tau(chan, wrap)) < 0.5) wrap++;
       from = (wrap - BURST_LEAD) & ~1L;
       to = from + BURST_SAMPLES;
     }
