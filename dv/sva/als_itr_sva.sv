@@ -47,7 +47,14 @@ module als_itr_sva (
     input logic        lock_q,
     input logic [ 3:0] lock_down,
     input logic [ 5:0] lock_on,
-    input logic [ 5:0] lock_off
+    input logic [ 5:0] lock_off,
+    input logic        burst_hold,
+    input logic        burst_trigger,
+    input logic        burst_holding,
+    input logic        burst_start,
+    input logic [14:0] burst_sum,
+    input logic [ 9:0] burst_run,
+    input logic [ 7:0] burst_max
 );
 
   localparam int TAU_W = 28;
@@ -366,6 +373,46 @@ module als_itr_sva (
   a_estimate_values :
   assert property (kick_go |-> est_value % 2 != 0 && est_value >= -37 && est_value <= 37);
 
+  // burst hold, on tracking cycles only and never on an acquisition error or a kick
+  localparam int BURST_SUM_MAX = 1024 << 4;
+
+  a_burst_tracking_only :
+  assert property (burst_hold |-> !acq_mode && !acq_apply && !kick_apply);
+
+  a_burst_applies_nothing :
+  assert property (burst_hold |-> !trk_apply ##1 prop_s1 == 26'd0 && intg_s1 == 26'd0);
+
+  a_burst_lock_down :
+  assert property (burst_hold |-> ##2 !lock_inside);
+
+  a_burst_bound :
+  assert property ($stable(burst_max) && (int'(burst_run) < 4 * int'(burst_max) || burst_run == 10'd0) |=>
+      int'(burst_run) < 4 * int'(burst_max) || burst_run == 10'd0);
+
+  a_burst_gear_kept :
+  assert property (burst_hold && !read_start && !gear_clear |=> $stable(gear_q));
+
+  a_burst_start_once :
+  assert property (burst_start |-> $past(burst_trigger && !burst_holding));
+
+  a_burst_sum_range :
+  assert property (int'(burst_sum) <= BURST_SUM_MAX);
+
+  c_burst_hold :
+  cover property (burst_start);
+
+  c_burst_retrigger :
+  cover property (burst_trigger && burst_holding);
+
+  c_burst_acq :
+  cover property (burst_holding && acq_mode);
+
+  c_burst_read_start :
+  cover property (burst_holding && read_start);
+
+  c_burst_cut :
+  cover property (burst_holding && int'(burst_run) + 1 == 4 * int'(burst_max));
+
   c_kick :
   cover property (kick_apply);
 
@@ -453,5 +500,12 @@ bind als_itr als_itr_sva u_als_itr_sva (
     .lock_q       (u_loop.lock_q),
     .lock_down    (csr_lock_down_i),
     .lock_on      (csr_lock_on_i),
-    .lock_off     (csr_lock_off_i)
+    .lock_off     (csr_lock_off_i),
+    .burst_hold   (burst_hold_s10),
+    .burst_trigger(u_burst.trigger),
+    .burst_holding(u_burst.holding),
+    .burst_start  (itr_burst_o),
+    .burst_sum    (u_burst.sum_q),
+    .burst_run    (u_burst.run_q),
+    .burst_max    (csr_burst_max_i)
 );

@@ -10,6 +10,7 @@ module als_itr_tb;
   localparam int unsigned LOCK_RESET = 32'h0C28_0330;
   localparam int unsigned GEAR_RESET = 32'h03FF_0005;
   localparam int unsigned TONE_RESET = 32'h0410_0805;
+  localparam int unsigned BURST_RESET = 32'h4010_0381;
   localparam int ERROR_PRINT_LIMIT = 30;
   localparam real PI = 3.14159265358979;
   localparam int W_MAX = (1 << 22) - 1;
@@ -62,6 +63,12 @@ module als_itr_tb;
     int unsigned tone;
     int          tone_random;
     int          want_kick;
+    int unsigned burst;
+    int          burst_every;
+    int          burst_cycles;
+    int          burst_span;
+    int          burst_end;
+    int          want_hold;
     int          alone;
   } case_t;
 
@@ -85,6 +92,7 @@ module als_itr_tb;
   logic [ 5:0] lock_on;
   logic [ 5:0] lock_off;
   logic [31:0] tone;
+  logic [31:0] burst;
   logic        pre2;
   logic        ted_vld;
   logic [10:0] ted;
@@ -96,6 +104,7 @@ module als_itr_tb;
   logic        itr_sor;
   logic        itr_bank;
   logic        itr_lock;
+  logic        itr_burst;
 
   als_itr u_dut (
       .clk             (clk),
@@ -122,6 +131,10 @@ module als_itr_tb;
       .csr_tone_thr_i  (tone[13:8]),
       .csr_tone_len_i  (tone[20:16]),
       .csr_tone_cross_i(tone[27:24]),
+      .csr_burst_en_i  (burst[0]),
+      .csr_burst_thr_i (burst[13:4]),
+      .csr_burst_len_i (burst[23:16]),
+      .csr_burst_max_i (burst[31:24]),
       .frm_ted_vld_i   (ted_vld),
       .frm_ted_i       (ted),
       .frm_pre2_i      (pre2),
@@ -132,7 +145,8 @@ module als_itr_tb;
       .itr_rd_o        (itr_rd),
       .itr_sor_o       (itr_sor),
       .itr_bank_o      (itr_bank),
-      .itr_lock_o      (itr_lock)
+      .itr_lock_o      (itr_lock),
+      .itr_burst_o     (itr_burst)
   );
 
   initial clk = 1'b0;
@@ -171,6 +185,8 @@ module als_itr_tb;
   int e_r1[][3];
   int e_r2[][3];
   int e_lock[];
+  int e_holds;
+  int s_to_end[];
 
   int unsigned total_errors;
   int unsigned total_cycles;
@@ -178,6 +194,8 @@ module als_itr_tb;
   int unsigned total_slip2;
   int unsigned total_slip1;
   int unsigned total_reads;
+  int unsigned burst_start_holds;
+  int unsigned burst_cuts;
 
   // loop word and phase of the model, per case
   int word_clamped;
@@ -270,6 +288,11 @@ module als_itr_tb;
       end
     end
 
+    // intake cycles left in the read of each cycle
+    s_to_end = new[n];
+    for (c = n - 1; c >= 0; c--)
+      s_to_end[c] = s_rd[c] == 0 ? 0 : (c + 1 < n && s_sor[c+1] == 0 ? s_to_end[c+1] + 1 : 1);
+
     // reader streams, zero outside reads as the intake delivers them
     phase1 = rng_unit() * 4.0;
     phase2 = rng_unit() * 4.0;
@@ -320,6 +343,7 @@ module als_itr_tb;
                        tc.lock);
     als_mdl_itr_gear(model, GEAR_RESET);
     als_mdl_itr_tone(model, tc.tone);
+    als_mdl_itr_burst(model, tc.burst);
     true_phase = 0.5;
     pulse_sign = -1;
     word_clamped = 0;
@@ -351,6 +375,9 @@ module als_itr_tb;
           default: err = 0;
         endcase
         if (rng_range(0, 999) < tc.outlier_per_mille) err = rng_range(0, 1) != 0 ? 400 : -400;
+        if ((tc.burst_every > 0 && c % tc.burst_every < tc.burst_cycles) ||
+            (rd != 0 && s_to_end[c] <= tc.burst_end))
+          err = err + rng_range(-tc.burst_span, tc.burst_span);
         err = err > 1023 ? 1023 : (err < -1024 ? -1024 : err);
         vld = int'(rd != 0 && rng_range(0, 999) >= tc.vld_drop_per_mille);
         if (rd != 0) true_phase = true_phase + 2.0 * tc.offset;
@@ -389,6 +416,7 @@ module als_itr_tb;
         end
       end
     end
+    e_holds = als_mdl_itr_holds(model);
     als_mdl_itr_free(model);
   endfunction
 
@@ -407,6 +435,9 @@ module als_itr_tb;
     int samples = 0;
     int reads = 0;
     int kicks = 0;
+    int holds = 0;
+    int start_holds = 0;
+    int cuts = 0;
     int last_checked;
 
     if (tc.tone_random != 0) tc.tone = tone_pick(tc.seed);
@@ -425,6 +456,7 @@ module als_itr_tb;
     lock_on   = tc.lock[21:16];
     lock_off  = tc.lock[29:24];
     tone      = tc.tone;
+    burst     = tc.burst;
     pre2      = 1'b0;
     eq_x1     = '0;
     eq_x2     = '0;
@@ -530,6 +562,9 @@ module als_itr_tb;
       c = t - PRE_LAT;
       pre2 = c >= 0 && c < n && s_pre[c] != 0;
       if (u_dut.u_loop.kick_apply) kicks++;
+      if (itr_burst === 1'b1) holds++;
+      if (eq_xrd && eq_xsor && u_dut.u_burst.holding) start_holds++;
+      if (u_dut.u_burst.in_hold && u_dut.u_burst.run_end && eq_xrd) cuts++;
       @(negedge clk);
     end
     rst_n = 1'b1;
@@ -538,6 +573,13 @@ module als_itr_tb;
     if (tc.want_slip1 != 0 && slip1 == 0) fail($sformatf("%s saw no track-1 slip", tc.name));
     if (tc.want_lock != 0 && locks == 0) fail($sformatf("%s never locked", tc.name));
     if (tc.want_kick != 0 && kicks == 0) fail($sformatf("%s made no tone kick", tc.name));
+    if (tc.want_hold != 0 && holds == 0) fail($sformatf("%s made no burst hold", tc.name));
+    if (tc.burst_end > 0) begin
+      burst_start_holds += start_holds;
+      burst_cuts += cuts;
+    end
+    if (tc.reset_at < 0 && holds != e_holds)
+      fail($sformatf("%s started %0d burst holds, the model %0d", tc.name, holds, e_holds));
     if (tc.want_clamp != 0 && word_clamped == 0)
       fail($sformatf("%s never drove the loop word to its limit", tc.name));
     total_cycles += n;
@@ -546,9 +588,9 @@ module als_itr_tb;
     total_slip1 += slip1;
     total_reads += reads;
     $display(
-        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d tone=%h kick_cycles=%0d word_peak=%0d word_clamped=%0d tau=%0.3f..%0.3f errors=%0d",
+        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d tone=%h kick_cycles=%0d burst=%h holds=%0d holds_at_start=%0d cut_holds=%0d word_peak=%0d word_clamped=%0d tau=%0.3f..%0.3f errors=%0d",
         total_errors == errors_before ? "PASS" : "FAIL", tc.name, n, reads, samples, slip2, slip1,
-        locks, tc.tone, kicks, word_peak, word_clamped, real'(tau_low) / 16777216.0,
+        locks, tc.tone, kicks, tc.burst, holds, start_holds, cuts, word_peak, word_clamped, real'(tau_low) / 16777216.0,
         real'(tau_high) / 16777216.0, total_errors - errors_before);
   endtask
 
@@ -585,6 +627,12 @@ module als_itr_tb;
     tc.tone = TONE_RESET;
     tc.tone_random = 1;
     tc.want_kick = 0;
+    tc.burst = BURST_RESET;
+    tc.burst_every = 0;
+    tc.burst_cycles = 0;
+    tc.burst_span = 0;
+    tc.burst_end = 0;
+    tc.want_hold = 0;
     tc.alone = 0;
     return tc;
   endfunction
@@ -601,6 +649,8 @@ module als_itr_tb;
     int seed;
 
     total_errors = 0;
+    burst_start_holds = 0;
+    burst_cuts = 0;
     if (!$value$plusargs("case=%s", only)) only = "";
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
 
@@ -830,6 +880,32 @@ module als_itr_tb;
       tc.alone = 1;
       if (selected(tc, only)) run_case(tc);
 
+      // Closed-loop tracking with bursts of large errors, also over the last 100 cycles of every read,
+      // at the reset BURST in rounds 0 and 1 and with other THR, LEN and MAX later, so that holds are
+      // retriggered, cut, run into acquisition intervals and meet read ends and starts.
+      tc = base_case("burst_hold", seed + 20);
+      tc.ted = TED_CLOSED;
+      tc.ted_span = 256;
+      tc.offset = 5.0e-4;
+      tc.acq_len = 75;
+      tc.acq_kp = 6;
+      tc.acq_ki = 0;
+      tc.trk_kp = 9;
+      tc.trk_ki = 2;
+      tc.pre_per_mille = 2;
+      tc.read_min = 600;
+      tc.read_max = 2500;
+      tc.burst_every = 700;
+      tc.burst_cycles = 160;
+      tc.burst_span = round == 1 ? 120 : 600;
+      tc.burst_end = 100;
+      if (round >= 2)
+        tc.burst = 32'h1 | (32'(round * 37 % 80 + 8) << 4) | (32'(round * 91 % 256) << 16) |
+            (32'(round * 23 % 64) << 24);
+      tc.want_hold = 1;
+      tc.want_lock = 1;
+      if (selected(tc, only)) run_case(tc);
+
       // reset in the middle of a read, then a fresh unit
       tc = base_case("reset_mid_read", seed + 10);
       tc.samples = SRC_SINE;
@@ -854,6 +930,9 @@ module als_itr_tb;
 
     end
 
+    if ((only == "" || only == "burst_hold") && (burst_start_holds == 0 || burst_cuts == 0))
+      fail($sformatf("burst_hold cases started %0d reads in a running hold and cut %0d holds", burst_start_holds,
+                     burst_cuts));
     $display("SUMMARY itr cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d errors=%0d",
              total_cycles, total_reads, total_samples, total_slip2, total_slip1, total_errors);
     if (total_errors != 0 || total_cycles == 0) $fatal(1, "test-itr FAILED");
