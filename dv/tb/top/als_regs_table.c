@@ -21,6 +21,7 @@ static const struct {
     {"LOCK", ALS_LOCK, ALS_LOCK_RESET},
     {"GEAR", ALS_GEAR, ALS_GEAR_RESET},
     {"TONE", ALS_TONE, ALS_TONE_RESET},
+    {"BURST", ALS_BURST, ALS_BURST_RESET},
     {"SATCNT1", ALS_SATCNT1, 0u},
     {"SATCNT2", ALS_SATCNT2, 0u},
     {"MISSCNT1", ALS_MISSCNT1, 0u},
@@ -30,6 +31,7 @@ static const struct {
     {"ENDCNT1", ALS_ENDCNT1, 0u},
     {"ENDCNT2", ALS_ENDCNT2, 0u},
     {"CAPPOS", ALS_CAPPOS, 0u},
+    {"HOLDCNT", ALS_HOLDCNT, 0u},
 };
 
 int als_regs_count(void)

@@ -27,6 +27,7 @@
   localparam longint BURST_LEAD = 32;
   localparam longint BURST_SAMPLES = 320;
   localparam real BURST_SIGMA = 40.0;
+  localparam real BURST_SIGMA_LOW = 10.0;
   localparam int SPARE_BEFORE = 128;
   localparam int SPARE_AFTER1 = 128;
   localparam int SPARE_AFTER2 = 2048;
@@ -47,6 +48,7 @@
   longint burst_from = -1;
   longint burst_to = -1;
   longint burst_driven = 0;
+  real burst_sigma = BURST_SIGMA;
   rng burst_gen;
 
   // acquisition intervals of the rtl loop, from the itr checker's inputs
@@ -114,6 +116,12 @@
         als_chan_set(chan, "noiseless", 1.0);
         loop_sectors = 2;
       end
+      // the same with a burst that the loop must still hold on, well below full scale
+      "wrap_noise_burst_low": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        loop_sectors = 2;
+        burst_sigma = BURST_SIGMA_LOW;
+      end
       "lock_loss_pos", "lock_loss_neg": begin
         noisy_channel = 1;
         loop_loss = 1;
@@ -139,7 +147,7 @@
       loop_step_instant = als_chan_t2_instant(chan, loop_step_index);
     end
     plan_full_sectors(loop_sectors);
-    if (test_name == "wrap_noise_burst") plan_burst();
+    if (test_name == "wrap_noise_burst" || test_name == "wrap_noise_burst_low") plan_burst();
     what = loop_reacq ? "zero noise, half-bit step at bit 16 of the third preamble" :
         loop_loss ? "default noise, half-bit step at bit 300 of the second preamble" : "default noise";
     if (loop_after_miss) what = {what, ", track 2 misses the second mark"};
@@ -148,7 +156,7 @@
                        loop_acq_len, LOOP_END_STEP_BITS);
     if (test_name == "acq_max_gain_top") what = "zero noise, every loop gain at 15, half-bit step at bit 16 of the second preamble";
     if (burst_from >= 0)
-      what = $sformatf("zero noise, reader noise of sigma %.0f on samples %0d to %0d around the track-2 wrap", BURST_SIGMA,
+      what = $sformatf("zero noise, reader noise of sigma %.0f on samples %0d to %0d around the track-2 wrap", burst_sigma,
                        burst_from, burst_to - 1);
     note = $sformatf("%0d full sectors in one read at %s5e-4, %s, phase %.5f", loop_sectors, positive ? "+" : "-", what,
                      phase);
@@ -177,7 +185,7 @@
   function automatic int burst_sample(int sample);
     real uniform1 = (real'(burst_gen.next()) + 0.5) / 4294967296.0;
     real uniform2 = (real'(burst_gen.next()) + 0.5) / 4294967296.0;
-    int noisy = sample + int'(BURST_SIGMA * $sqrt(-2.0 * $ln(uniform1)) * $cos(6.283185307179586 * uniform2));
+    int noisy = sample + int'(burst_sigma * $sqrt(-2.0 * $ln(uniform1)) * $cos(6.283185307179586 * uniform2));
     return noisy > 63 ? 63 : noisy < -64 ? -64 : noisy;
   endfunction
 
@@ -386,7 +394,9 @@
     if (loop_end_step) check_end_step();
     if (burst_from >= 0) begin
       if (burst_driven != BURST_SAMPLES) fail($sformatf("%0d burst samples driven, %0d planned", burst_driven, BURST_SAMPLES));
-      note = $sformatf("%s, spared bits decided wrong %0d/%0d, pass 1 %0d/%0d", note, written1.spared_errors,
-                       written2.spared_errors, pass1.spared_errors[0], pass1.spared_errors[1]);
+      if (end_holds == 0) fail("HOLDCNT 0 after the burst");
+      note = $sformatf("%s, spared bits decided wrong %0d/%0d, pass 1 %0d/%0d, HOLDCNT %0d", note,
+                       written1.spared_errors, written2.spared_errors, pass1.spared_errors[0],
+                       pass1.spared_errors[1], end_holds);
     end
   endtask

@@ -36,6 +36,7 @@ module als_top_tb;
   localparam int REG_DROPCNT2 = 'h0054;
   localparam int REG_ENDCNT1 = 'h0058;
   localparam int REG_ENDCNT2 = 'h005C;
+  localparam int REG_HOLDCNT = 'h0064;
   localparam int BANK0_BASE = 'h1000;
   localparam int BANK1_BASE = 'h2000;
   localparam int CAPTURE_BASE = 'h8000;
@@ -963,6 +964,7 @@ module als_top_tb;
   int unsigned end_drop2;
   int unsigned end_ends1;
   int unsigned end_ends2;
+  int unsigned end_holds;
 
   task automatic read_end_registers();
     int unsigned value = 0;
@@ -973,6 +975,7 @@ module als_top_tb;
     apb_read(REG_DROPCNT2, end_drop2, !overflow_test);
     apb_read(REG_ENDCNT1, end_ends1, !overflow_test);
     apb_read(REG_ENDCNT2, end_ends2, !overflow_test);
+    apb_read(REG_HOLDCNT, end_holds);
     if (overflow_test) begin
       int model_error = 0;
       int unsigned expected = als_mdl_apb_read(model, REG_STICKY, model_error);
