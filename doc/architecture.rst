@@ -619,6 +619,61 @@ zero, XACQ gives ``r2'[j]`` exactly.
 The double-precision twin has no tone estimate and no XACQ, so on reads that start near half a bit it
 keeps the slow pull-in of the loop without them.
 
+Burst hold
+~~~~~~~~~~
+
+A burst of reader noise makes the tracking error meaningless for as long as it lasts, and a loop that
+follows it can leave the wrap one bit off, so every later bit of the sector is shifted. With EN of the
+BURST register set, the loop holds instead and coasts on ``I`` until the errors are usable again.
+
+The detector keeps a decaying sum ``B`` of the tracking errors' magnitudes. In every tracking cycle
+``m`` of the loop (every cycle in which a tracking error falls due and would be applied without a hold),
+
+.. code-block:: text
+
+   B(m + 1) = B(m) - (B(m) >> 4) + |et(m)|
+   trigger(m) = EN and B(m + 1) > 16 THR
+
+so ``B`` is about 16 times the mean ``|et|`` of the last few tens of errors, and ``|et|`` of -1024 counts
+as 1024. ``B`` stays at most 16,384. A trigger in cycle ``m`` starts a hold, or restarts a running one,
+that covers the cycles ``m`` to ``m + LEN``, counted in intake cycles of the read. Every tracking error
+that falls due in a held cycle is dropped: ``P`` is zero, and ``I`` and the gear count keep their values,
+so the loop coasts on ``I``. The lock count takes each dropped error as one outside LOCK_THR, because the
+loop does not track while it holds. The dropped errors still update ``B``, so a burst holds the loop for
+as long as its errors stay large, and for LEN cycles after that.
+
+A hold lasts at most ``4 MAX`` intake cycles from the cycle that starts it. In its last cycle the hold
+ends, and no trigger is taken again until a tracking cycle whose ``B(m + 1)`` is at or below ``16 THR``.
+The bound is needed because the detector cannot tell a burst from a large phase error. Near half a bit of
+phase error the tracking errors are large and of either sign, so a half-bit step after an acquisition
+interval starts holds as well. With the defaults T2_LOCK still falls 57 to 95 bits after such a step, as
+without the hold, and the phase returns within 0.1 bit 1,161 to 1,481 bits after it, against 653 to 749
+bits without the hold (``make loop-burst``, the reads of ``lock_loss_pos`` and ``lock_loss_neg`` on four
+seeds).
+
+Acquisition errors and the kick are never held. A burst over a preamble is therefore followed by the
+acquisition error, and it can leave the loop a whole bit off until the next preamble. Reset and a read
+start clear ``B``, end a hold and lift the bar.
+
+The loop sees a tracking error only in the cycle that applies it, 16 cycles after its intake cycle. The
+hold therefore drops the error that raises ``B`` above the threshold and every later one. The errors of the
+intake cycles between the first sample of a burst and that error fall due earlier and are applied. Under
+a burst of sigma 40 this is one to three errors, because a single error near full scale raises ``B`` by
+up to 1,024.
+
+The defaults were chosen from the bit-exact model (``make loop-burst``). The largest ``B`` over every tracking cycle of the 24
+three-sector reads of ``make lock`` (1,340,952 errors) is 629, and over the three six-sector reads of
+``make ber`` (335,160 errors) 797, at 26 dB. On the read of ``wrap_noise_burst`` without the hold, on ten
+seeds at plus and minus 5x10^-4, it reaches 1,041 to 1,721 under a sigma-10 burst and 2,440 to 3,599
+under a sigma-40 burst. A threshold of ``16 x 56 = 896`` gives no hold on any of the noise reads and holds
+the loop under every burst. A single ``|et|`` above a threshold separates less well: its largest value
+is 247 at the default noise and 304 to 434 under a sigma-10 burst.
+
+Without the hold, the sigma-40 burst left one track-2 slip too many or too few on all ten seeds, and the
+sigma-10 burst on one of them, so 12,300 to 13,100 later track-2 bits of the sector were wrong. With the
+hold no read has an extra or missing slip or a wrong bit outside the spared span. A sigma-10 burst is held
+for 91 to 148 of its cycles in one to three holds, and a sigma-40 burst for 178 to 191 cycles in one.
+
 Data without timing information
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

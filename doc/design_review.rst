@@ -12,8 +12,8 @@ way, which gave the D rows: D1 and D2 for the known-data count, D3 and D4 for th
 output, D5 to D7 for reacquisition and the lock count (K1, K2), and D8 to D10 for the cross-track
 part of the track-2 early decisions (X1), whose lock runs gave X2 and X3, W1 and W2 for the
 warm-ups that start from the early decisions, G1 for the slip guard of the timing loop, I1 to I3
-for the integrator with fraction bits and two tracking gears, and T1 to T11 for the preamble tone
-estimate. Each row gives the failing case, its
+for the integrator with fraction bits and two tracking gears, T1 to T11 for the preamble tone
+estimate, and B1 to B4 for the burst hold. Each row gives the failing case, its
 severity, the fix now in the architecture manual, and the test or run that covers it. A test named here as
 planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
@@ -630,3 +630,42 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - minor
      - ``w = clamp((I >>> 8) + P + Kq)``, ``Kq = (-e) << 16``, and ``e`` takes 16 odd values up to 37.
      - ``make test-model`` (angle against a separate implementation on 200,000 vectors)
+   * - B1
+     - The detector cannot tell a burst from a real phase error, and a retriggered hold had no bound. With
+       a hold on single errors above 128, a half-bit step at bit 300 of the second preamble (``lock_loss``)
+       kept the hold alive, T2_LOCK fell 1,103 to 1,659 cycles after the step or never, and the phase
+       returned within 0.1 bit only 2,000 to 3,000 bits late.
+     - major
+     - A hold ends after ``4 MAX`` intake cycles (256 with the defaults), and no hold starts again until
+       a tracking error leaves the decaying sum at or below the threshold. An error dropped by the hold
+       counts as one outside LOCK_THR, so T2_LOCK falls as without the hold. The defaults were checked on
+       the ``lock_loss`` reads. A half-bit step still starts holds, because the errors near half a bit
+       are large and of either sign, so the phase returns within 0.1 bit 1,161 to 1,481 bits after the
+       step against 653 to 749 without the hold (``make loop-burst``, four seeds).
+     - ``lock_loss_pos``, ``lock_loss_neg``; ``burst_hold`` in ``make test-itr`` (holds cut at ``4 MAX``),
+       checker assertion on the longest hold; loss reads of ``make loop-burst``
+   * - B2
+     - A burst over a later preamble's acquisition interval is not held and breaks the first invariant
+       for the rest of its sector. With sigma 40 on the first 320 bits of the second preamble at
+       +5x10^-4 and default noise, seeds 99, 51 and 52 ended with one or two extra track-2 slips.
+     - major
+     - Open. Acquisition errors are never held. A burst seen in an interval could cancel the kick and
+       restart the interval when the burst ends, which is a start of the existing kind, but this is not
+       built.
+     - none yet
+   * - B3
+     - Read ends, read starts and reset were not given for the hold. A hold still running at a read end
+       could hold the first tracking errors of the next read, and the hold counter had no rule for a clear
+       during a hold.
+     - major
+     - A read start and reset clear the sum, the hold, its length count and the bar. A hold is counted once,
+       in the cycle it starts, and a hold running at a clear of HOLDCNT is not counted again.
+     - ``burst_hold`` in ``make test-itr`` (bursts over the last 100 cycles of every read, reads started
+       while a hold runs, per-cycle outputs and T2_LOCK against the model)
+   * - B4
+     - The hold cannot drop errors formed before the detecting error reaches the loop, because the loop sees
+       an error of intake cycle ``x`` only in cycle ``x + 16``.
+     - minor
+     - The architecture manual states that the hold drops the detecting error and every later one, and
+       that the errors of earlier cycles are applied.
+     - ``wrap_noise_burst``, ``wrap_noise_burst_low``; wrap reads of ``make loop-burst``

@@ -270,6 +270,13 @@ write one to set.
      - [0] EN, the preamble tone estimate, [2] XACQ, the crosstalk-free acquisition error, [13:8] THR
        (8), the smallest kicked estimate in 2^-6 bit, [20:16] LEN (16), the tone block in intake cycles,
        [27:24] CROSS (4), the weight of reader 1 in 2^-4
+   * - 0x003C
+     - BURST
+     - RW
+     - 0x40100381
+     - [0] EN, the burst hold, [13:4] THR (56), the hold threshold on the decaying sum of ``|et|`` in
+       units of 16, [23:16] LEN (16), the intake cycles held after the last error above it, [31:24] MAX
+       (64), the longest hold in units of 4 intake cycles
    * - 0x0040, 0x0044
      - SATCNT1, SATCNT2
      - WC
@@ -295,6 +302,11 @@ write one to set.
      - RO
      - 0
      - [5:0] STEP, read step number of capture step 0 modulo 64, rules below
+   * - 0x0064
+     - HOLDCNT
+     - WC
+     - 0
+     - [15:0] burst holds of the track-2 loop, saturating
    * - 0x1000 to 0x1FFF
      - BANK0
      - RW
@@ -329,12 +341,24 @@ reader 1, in units of 2^-4. The reset value matches the default test channel, wh
 CROSS must be written for other heads. LEN of zero, or LEN + 14 above ACQ_LEN, gives no estimate and no
 hold.
 
+BURST resets to 0x40100381 (EN 1, THR 56, LEN 16, MAX 64), so the burst hold of the architecture manual
+(section Burst hold) is on from reset. The threshold lies between the largest decaying sum of the default
+noise (50 in units of 16, on the lowest SNR of ``make ber``) and the sums under a reader-noise burst of
+sigma 10 codes (65 and more). MAX of 64 (256 intake cycles) lets a hold outlast a burst of 320 samples
+and its tail, and bounds the hold when the errors stay large for another reason. Every value of the fields
+is accepted.
+
+HOLDCNT counts each hold once, in the cycle that starts it, within eight cycles of the intake cycle that
+applies the starting error. A retrigger of a running hold is not counted. A write of any value clears
+HOLDCNT, and a hold that starts in the cycle of the clear is kept in the count, while a hold that is
+running at the clear is not counted again.
+
 T2_LOCK is the state of a lock detector on the track-2 tracking errors that the loop applies. Its count
 runs from 0 to 63. Each applied tracking error ``e`` with ``|e| <= LOCK_THR`` adds one, up to 63, and each
-other error takes LOCK_DOWN away, down to zero. T2_LOCK is set when the count is at least LOCK_ON after
-an error, and cleared when it is at most LOCK_OFF and below LOCK_ON. The count and T2_LOCK are cleared by
-reset and at the first intake cycle of a read, change only in cycles that apply a tracking error, and hold
-after the read ends. Tracking errors of acquisition cycles are not applied, so for an interval from
+other applied error and each error dropped by the burst hold takes LOCK_DOWN away, down to zero. T2_LOCK
+is set when the count is at least LOCK_ON after an error, and cleared when it is at most LOCK_OFF and below
+LOCK_ON. The count and T2_LOCK are cleared by reset and at the first intake cycle of a read, change only in
+cycles that apply a tracking error or drop one in a burst hold, and hold after the read ends. Tracking errors of acquisition cycles are not applied, so for an interval from
 cycle ``s`` to ``e - 1`` they hold from cycle ``s + 10`` to ``e + 15``. With EN of TONE set, the loop also
 applies no acquisition error in cycles ``s + 10`` to ``s + LEN + 23`` while it forms the tone estimate,
 and the count and T2_LOCK hold through those cycles as well.

@@ -34,7 +34,9 @@ Testbenches
    * - itr
      - the timing loop (als_itr)
      - interpolated samples, kinds, bins and slips against the model, case by case
-     - cases inside the testbench; ``acq_max_gain`` runs alone (``make test-itr``)
+     - cases inside the testbench; ``acq_max_gain`` runs alone (``make test-itr``). ``burst_hold``
+       tracks with bursts of large errors, also over the end of every read, and its holds must be started
+       where the model starts them, with reads started in a running hold and holds cut at ``4 MAX``
 
 ``make lock`` runs ``lock_pos`` and ``lock_neg``, one read of 8,000 data bits with the default noise from
 a random phase, ``lock_phase_pos`` and ``lock_phase_neg``, the same read from a set start phase, and
@@ -197,7 +199,10 @@ Top-level tests
        320 samples from 32 bits before a wrap of track 2's true phase, which cover the loop's hysteresis of
        1/8 bit. Decisions
        from 128 bits before the burst to 128 (track 1) or 2,048 (track 2) bits after it may be wrong, and
-       every other bit must be right, which a bit lost or repeated under the burst would break
+       every other bit must be right, which a bit lost or repeated under the burst would break. HOLDCNT
+       must be nonzero at the end and equal to the model's
+   * - ``wrap_noise_burst_low``
+     - the same read on seed 11 with a burst of sigma 10 codes, which the loop must still hold on
 
 The tests with a long read at the read-length limit (``reads_limit``, ``reads_limit_neg``,
 ``reads_limit_std``, ``reads_min_gap`` and the limit tests below) measure the latency of every LLR from

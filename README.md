@@ -63,6 +63,7 @@ header `sw/als_regs.h`.
 | `make netlist-test`, `make netlist-reset` | a unit's synthesized netlist in place of its RTL in one top-level test, and a netlist from X in Icarus with every control output checked after reset, outside `ci` |
 | `make twin-loop`, `make twin-ber` | loop and BER figures of the double-precision twin |
 | `make twin-alltrans`, `make loop-freq`, `make lms-alltrans`, `make loop-lock`, `make loop-hangup` | the model against the twin on the true phase for 1010 patterns, the loop integrator at every preamble end and data field, LMS updates on 1010 data, the `make lock` figures on the model, lock from phase errors around half a bit on the model |
+| `make loop-burst` | the burst hold on the model: tracking errors, their decaying sums and the holds on the reads of `make lock` and `make ber`, the read of `wrap_noise_burst` on ten seeds with bursts of sigma 10 and 40, and the `lock_loss` reads |
 
 Generated inputs are committed with their generator: `dv/tests/cases/bank_default.txt` (FIR start
 coefficients and 2-D target) from `dv/scripts/fit_targets.py` on channel seeds 1 (fit) and 2 (check),
