@@ -35,8 +35,8 @@ Testbenches
      - the timing loop (als_itr)
      - interpolated samples, kinds, bins and slips against the model, case by case
      - cases inside the testbench; ``acq_max_gain`` runs alone (``make test-itr``). ``burst_hold``
-       tracks with bursts of large errors, also over the end of every read, and its holds must be started
-       where the model starts them, with reads started in a running hold and holds cut at ``4 MAX``
+       tracks with bursts of large errors, also over the end of every read, and must start as many holds
+       as the model, with reads started in a running hold and holds cut at ``4 MAX``
 
 ``make lock`` runs ``lock_pos`` and ``lock_neg``, one read of 8,000 data bits with the default noise from
 a random phase, ``lock_phase_pos`` and ``lock_phase_neg``, the same read from a set start phase, and
