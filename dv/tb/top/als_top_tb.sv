@@ -36,6 +36,7 @@ module als_top_tb;
   localparam int REG_DROPCNT2 = 'h0054;
   localparam int REG_ENDCNT1 = 'h0058;
   localparam int REG_ENDCNT2 = 'h005C;
+  localparam int REG_BURST = 'h003C;
   localparam int REG_HOLDCNT = 'h0064;
   localparam int BANK0_BASE = 'h1000;
   localparam int BANK1_BASE = 'h2000;
@@ -1652,7 +1653,7 @@ module als_top_tb;
   endtask
 
   task automatic check_access_errors();
-    int unmapped[] = '{'h003C, 'h0064, 'h0FFC, 'h10C0, 'h1108, 'h13FC, 'h19C0, 'h1A88, 'h1FFC,
+    int unmapped[] = '{'h0068, 'h00FC, 'h0FFC, 'h10C0, 'h1108, 'h13FC, 'h19C0, 'h1A88, 'h1FFC,
                        'h20C0, 'h2108, 'h29C0, 'h2A88, 'h2FFC, 'h3000, 'h7FFC};
     int capture_error = 0;
 
@@ -1684,7 +1685,8 @@ module als_top_tb;
     probe_partial(BANK1_BASE + 'h104, 32'h0F0F_0F0F, 'b1000, BANK1_BASE + 'h104);
     probe_partial(BANK1_BASE + 'h400, 32'h7F, 'b1110, BANK1_BASE + 'h400);
     probe_partial(REG_TONE, 32'h0, 'b0111, REG_TONE);
-    probe_partial('h003C, 32'hFFFF_FFFF, 'b0111, REG_LOCK);
+    probe_partial('h0068, 32'hFFFF_FFFF, 'b0111, REG_LOCK);
+    probe_partial(REG_BURST, 32'h0, 'b1110, REG_BURST);
     probe_partial(BANK1_BASE + 'h108, 32'h7F7F_7F7F, 'b1011, BANK1_BASE + 'h104);
 
     // read-only registers take a write without an error
