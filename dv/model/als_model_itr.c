@@ -162,6 +162,9 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     int64_t w;
     int kt;
     int lane;
+    int trigger;
+    int over;
+    int in_hold;
     int64_t x;
 
     l->err_acq_vld[slot] = 0;
@@ -173,6 +176,34 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
             trk_vld = 0;
             et = 0;
         }
+
+    /* Burst hold over the detecting cycle and the BURST_LEN intake cycles after it. The sum decays by 1/16 in
+       every tracking cycle, so it is about 16 times the mean |et| of the latest errors. A hold ends after
+       4 MAX intake cycles, and no hold starts again until a tracking error leaves the sum at or below the
+       threshold. */
+    if (trk_vld)
+        l->burst_sum += (et < 0 ? -et : et) - (l->burst_sum >> ALS_BURST_DECAY);
+    over = cfg->burst_en && trk_vld && l->burst_sum > ((int64_t)cfg->burst_thr << ALS_BURST_DECAY);
+    trigger = over && !l->burst_barred;
+    in_hold = trigger || l->burst_left > 0;
+    l->trk_seen = trk_vld;
+    l->trk_err = (int)et;
+    l->burst_start = trigger && l->burst_left == 0;
+    l->burst_held = trk_vld && in_hold;
+    if (in_hold && l->burst_run + 1 >= 4 * cfg->burst_max) {
+        l->burst_left = 0;
+        l->burst_run = 0;
+        l->burst_barred = 1;
+    } else {
+        l->burst_left = trigger ? cfg->burst_len : (l->burst_left > 0 ? l->burst_left - 1 : 0);
+        l->burst_run = in_hold ? l->burst_run + 1 : 0;
+        if (trk_vld && !over)
+            l->burst_barred = 0;
+    }
+    if (l->burst_held) {
+        trk_vld = 0;
+        et = 0;
+    }
 
     /* gains, the integrator in 2^-32 bit per bit */
     p = ea * ((int64_t)1 << cfg->acq_kp) + et * ((int64_t)1 << cfg->trk_kp);
@@ -194,9 +225,9 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     if (trk_vld && l->gear_count < cfg->gear_len)
         l->gear_count++;
 
-    /* lock count */
-    if (trk_vld) {
-        if (et <= cfg->lock_thr && et >= -cfg->lock_thr)
+    /* lock count, where a held error counts as one outside LOCK_THR */
+    if (trk_vld || l->burst_held) {
+        if (trk_vld && et <= cfg->lock_thr && et >= -cfg->lock_thr)
             l->lock_count = l->lock_count < ALS_LOCK_MAX ? l->lock_count + 1 : ALS_LOCK_MAX;
         else
             l->lock_count = l->lock_count > cfg->lock_down ? l->lock_count - cfg->lock_down : 0;
@@ -400,6 +431,7 @@ typedef struct {
     als_itr_t it;
     int64_t cycle;
     int ted_acq;
+    int holds;
 } itr_unit_t;
 
 static void loop_cfg_default(als_loop_cfg_t *cfg)
@@ -423,6 +455,10 @@ static void loop_cfg_default(als_loop_cfg_t *cfg)
     cfg->tone_len = (int)((ALS_TONE_RESET >> 16) & 31u);
     cfg->tone_cross = (int)((ALS_TONE_RESET >> 24) & 15u);
     cfg->acq_cancel = (int)((ALS_TONE_RESET >> 2) & 1u);
+    cfg->burst_en = (int)(ALS_BURST_RESET & 1u);
+    cfg->burst_thr = (int)((ALS_BURST_RESET >> ALS_BURST_THR_LSB) & 1023u);
+    cfg->burst_len = (int)((ALS_BURST_RESET >> ALS_BURST_LEN_LSB) & 255u);
+    cfg->burst_max = (int)((ALS_BURST_RESET >> ALS_BURST_MAX_LSB) & 255u);
 }
 
 void *als_mdl_itr_create(void)
@@ -472,6 +508,16 @@ void als_mdl_itr_tone(void *h, unsigned tone)
     u->it.cfg.tone_cross = (int)((tone >> 24) & 15u);
 }
 
+void als_mdl_itr_burst(void *h, unsigned burst)
+{
+    itr_unit_t *u = (itr_unit_t *)h;
+
+    u->it.cfg.burst_en = (int)(burst & 1u);
+    u->it.cfg.burst_thr = (int)((burst >> ALS_BURST_THR_LSB) & 1023u);
+    u->it.cfg.burst_len = (int)((burst >> ALS_BURST_LEN_LSB) & 255u);
+    u->it.cfg.burst_max = (int)((burst >> ALS_BURST_MAX_LSB) & 255u);
+}
+
 void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, int ted_trk, int ted_trk_vld,
                        int *kind, int *bin, int *n, int *r1, int *r2, int *lock)
 {
@@ -487,6 +533,8 @@ void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, 
     x2[0] = als_sext((uint32_t)x2_0, 7);
     x2[1] = als_sext((uint32_t)x2_1, 7);
     als_itr_intake(&u->it, c, rd != 0, x1, x2);
+    if (rd && u->it.loop.burst_start)
+        u->holds++;
     als_itr_finish(&u->it, c - 1, &o);
     if (o.n)
         u->ted_acq = o.ted_acq;
@@ -517,3 +565,5 @@ int als_mdl_itr_tau(void *h) { return (int)((itr_unit_t *)h)->it.loop.tau; }
 int als_mdl_itr_word(void *h) { return (int)((itr_unit_t *)h)->it.loop.word; }
 
 int als_mdl_itr_ted_acq(void *h) { return ((itr_unit_t *)h)->ted_acq; }
+
+int als_mdl_itr_holds(void *h) { return ((itr_unit_t *)h)->holds; }
