@@ -93,6 +93,15 @@
 #define ALS_LOCK_VALUE(thr, down, on, off) \
   (((thr) & 0xFFu) | (((down) & 0xFu) << 8) | (((on) & 0x3Fu) << 16) | (((off) & 0x3Fu) << 24))
 #define ALS_GEAR_VALUE(trk_ki2, gear_len) (((trk_ki2) & 0x1Fu) | (((gear_len) & 0x3FFu) << 16))
+
+/* stable range of the loop gains, a written gain outside it is stored and read back at the nearer end */
+#define ALS_LOOP_ACQ_KP_MIN 12u
+#define ALS_LOOP_ACQ_KP_MAX 13u
+#define ALS_LOOP_ACQ_KI_MAX 5u
+#define ALS_LOOP_TRK_KP_MIN 9u
+#define ALS_LOOP_TRK_KP_MAX 10u
+#define ALS_LOOP_TRK_KI_MAX 3u
+#define ALS_GEAR_TRK_KI2_MAX 10u
 #define ALS_TONE_EN (1u << 0)
 #define ALS_TONE_XACQ (1u << 2)
 #define ALS_TONE_VALUE(en, xacq, thr, len, cross)                                     \

@@ -40,7 +40,7 @@ void als_csr_reset(als_csr_t *r)
     r->sync[0] = 0x1ACFFC1Du;
     r->sync[1] = 0x1ACFFC1Du;
     r->det = 0x00300408u;
-    r->loop = 0x004B294Du;
+    r->loop = ALS_LOOP_RESET;
     r->preeq = 0x00004000u;
     r->lms = 10;
     r->lock = 0x0C280330u;
@@ -95,6 +95,25 @@ void als_csr_loop_cfg(const als_csr_t *r, als_loop_cfg_t *cfg)
     cfg->lock_down = (r->lock >> 8) & 15;
     cfg->lock_on = (r->lock >> 16) & 63;
     cfg->lock_off = (r->lock >> 24) & 63;
+}
+
+/* a gain field of a register word, clamped into its range */
+static uint32_t gain_field(uint32_t word, int lsb, uint32_t mask, uint32_t low, uint32_t high)
+{
+    uint32_t v = (word >> lsb) & mask;
+
+    v = v < low ? low : (v > high ? high : v);
+    return (word & ~(mask << lsb)) | (v << lsb);
+}
+
+static uint32_t loop_word(uint32_t data)
+{
+    uint32_t w = data & 0x3FFFFFFu;
+
+    w = gain_field(w, 0, 15, ALS_ACQ_KP_MIN, ALS_ACQ_KP_MAX);
+    w = gain_field(w, 4, 15, 0, ALS_ACQ_KI_MAX);
+    w = gain_field(w, 8, 15, ALS_TRK_KP_MIN, ALS_TRK_KP_MAX);
+    return gain_field(w, 12, 15, 0, ALS_TRK_KI_MAX);
 }
 
 int als_csr_coef(const als_csr_t *r, int bank, int index) { return (int)als_asr(r->acc[bank][index], 8); }
@@ -491,7 +510,7 @@ void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t
         break;
     case 0x24:
         if (write)
-            r->loop = data & 0x3FFFFFFu;
+            r->loop = loop_word(data);
         *value = r->loop;
         break;
     case 0x28:
@@ -511,7 +530,7 @@ void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t
         break;
     case 0x34:
         if (write)
-            r->gear = data & 0x03FF001Fu;
+            r->gear = gain_field(data & 0x03FF001Fu, 0, 31, 0, ALS_TRK_KI2_MAX);
         *value = r->gear;
         break;
     case 0x38:

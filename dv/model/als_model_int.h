@@ -177,6 +177,16 @@ int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state,
 #define ALS_LOOP_ACQ_START 6
 #define ALS_LOCK_MAX 63
 #define ALS_SLIP_GAP 64
+#define ALS_LOOP_RESET 0x004B294Du
+
+/* stable range of each loop gain field, every LOOP and GEAR write clamped into it */
+#define ALS_ACQ_KP_MIN 12
+#define ALS_ACQ_KP_MAX 13
+#define ALS_ACQ_KI_MAX 5
+#define ALS_TRK_KP_MIN 9
+#define ALS_TRK_KP_MAX 10
+#define ALS_TRK_KI_MAX 3
+#define ALS_TRK_KI2_MAX 10
 #define ALS_GEAR_RESET 0x03FF0005u
 #define ALS_TONE_RESET 0x04100805u
 #define ALS_TONE_MASK 0x0F1F3F05u

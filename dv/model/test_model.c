@@ -1301,7 +1301,25 @@ static void register_test(void)
     idle(m, 1);
     als_mdl_apb_write(m, 0x0034, 0xFFFFFFFFu);
     idle(m, 1);
-    check(als_mdl_apb_read(m, 0x0034, &err) == 0x03FF001Fu && err == 0, "GEAR holds TRK_KI2 and GEAR_LEN only");
+    check(als_mdl_apb_read(m, 0x0034, &err) == 0x03FF000Au && err == 0,
+          "GEAR holds TRK_KI2 and GEAR_LEN only, TRK_KI2 at its largest value");
+    als_mdl_apb_write(m, 0x0034, 0x00000009u);
+    idle(m, 1);
+    check(als_mdl_apb_read(m, 0x0034, &err) == 0x00000009u && err == 0, "TRK_KI2 inside its range kept");
+
+    /* gain fields clamped into their ranges, ACQ_LEN kept */
+    als_mdl_apb_write(m, 0x0024, 0xFFFFFFFFu);
+    idle(m, 1);
+    check(als_mdl_apb_read(m, 0x0024, &err) == 0x03FF3A5Du && err == 0, "LOOP gains at their largest values");
+    als_mdl_apb_write(m, 0x0024, 0x0000F0F0u);
+    idle(m, 1);
+    check(als_mdl_apb_read(m, 0x0024, &err) == 0x0000395Cu && err == 0,
+          "LOOP proportional gains at their smallest values");
+    als_mdl_apb_write(m, 0x0024, 0x0123294Du);
+    idle(m, 1);
+    check(als_mdl_apb_read(m, 0x0024, &err) == 0x0123294Du && err == 0, "LOOP inside the ranges kept");
+    als_mdl_apb_write(m, 0x0024, 0x004B294Du);
+    idle(m, 1);
     als_mdl_apb_write(m, 0x2400 + 4 * 7 + 2, 0x000000F3u);
     idle(m, 1);
     als_mdl_apb_write(m, 0x2A00 + 4 * 33 + 1, 0x12345680u);

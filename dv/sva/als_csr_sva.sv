@@ -32,8 +32,15 @@ module als_csr_sva (
     input logic [10:0] cap_word1_s2,
     input logic [ 1:0] cap_sor_s1,
     input logic [ 1:0] cap_first_s1,
-    input logic [ 5:0] cap_pos
+    input logic [ 5:0] cap_pos,
+    input logic [ 3:0] acq_kp,
+    input logic [ 3:0] acq_ki,
+    input logic [ 3:0] trk_kp,
+    input logic [ 3:0] trk_ki,
+    input logic [ 4:0] trk_ki2
 );
+
+  `include "als_defs.vh"
 
   default clocking cb @(posedge clk);
   endclocking
@@ -186,6 +193,13 @@ module als_csr_sva (
   a_cap_pos_held :
   assert property (!step0_lane0 && !step0_lane1 |=> $stable(cap_pos));
 
+  // loop gains within their ranges whatever was written
+  a_loop_gain_range :
+  assert property (acq_kp >= ALS_LOOP_ACQ_KP_MIN && acq_kp <= ALS_LOOP_ACQ_KP_MAX &&
+                   acq_ki <= ALS_LOOP_ACQ_KI_MAX && trk_kp >= ALS_LOOP_TRK_KP_MIN &&
+                   trk_kp <= ALS_LOOP_TRK_KP_MAX && trk_ki <= ALS_LOOP_TRK_KI_MAX &&
+                   trk_ki2 <= ALS_LOOP_TRK_KI2_MAX);
+
 endmodule
 
 bind als_csr als_csr_sva u_als_csr_sva (
@@ -222,5 +236,10 @@ bind als_csr als_csr_sva u_als_csr_sva (
     .cap_word1_s2 (u_cap.wr_word_s2[1]),
     .cap_sor_s1   (u_cap.sor_s1),
     .cap_first_s1 (u_cap.first_s1),
-    .cap_pos      (u_cap.pos_o)
+    .cap_pos      (u_cap.pos_o),
+    .acq_kp       (csr_acq_kp_o),
+    .acq_ki       (csr_acq_ki_o),
+    .trk_kp       (csr_trk_kp_o),
+    .trk_ki       (csr_trk_ki_o),
+    .trk_ki2      (csr_trk_ki2_o)
 );

@@ -369,6 +369,29 @@ module als_csr (
   // control registers
   wire wr_reg = wr_done_s0 && reg_hit_s0;
 
+  // loop gains saturate on write
+  function automatic [3:0] gain_limit;
+    input [3:0] value;
+    input [3:0] low;
+    input [3:0] high;
+    begin
+      if (value < low) gain_limit = low;
+      else if (value > high) gain_limit = high;
+      else gain_limit = value;
+    end
+  endfunction
+
+  wire [3:0] acq_kp_s0 = gain_limit(
+      pwdata_i[3:0], ALS_LOOP_ACQ_KP_MIN[3:0], ALS_LOOP_ACQ_KP_MAX[3:0]
+  );
+  wire [3:0] acq_ki_s0 = gain_limit(pwdata_i[7:4], 4'd0, ALS_LOOP_ACQ_KI_MAX[3:0]);
+  wire [3:0] trk_kp_s0 = gain_limit(
+      pwdata_i[11:8], ALS_LOOP_TRK_KP_MIN[3:0], ALS_LOOP_TRK_KP_MAX[3:0]
+  );
+  wire [3:0] trk_ki_s0 = gain_limit(pwdata_i[15:12], 4'd0, ALS_LOOP_TRK_KI_MAX[3:0]);
+  wire [4:0] trk_ki2_s0 = (pwdata_i[4:0] > ALS_LOOP_TRK_KI2_MAX[4:0]) ? ALS_LOOP_TRK_KI2_MAX[4:0] :
+      pwdata_i[4:0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lms_en_q  <= 1'b0;
@@ -395,11 +418,11 @@ module als_csr (
         A_SYNC1: sync1_q <= pwdata_i;
         A_SYNC2: sync2_q <= pwdata_i;
         A_DET: det_q <= {pwdata_i[21:16], 4'd0, pwdata_i[11:0]};
-        A_LOOP: loop_q <= pwdata_i[25:0];
+        A_LOOP: loop_q <= {pwdata_i[25:16], trk_ki_s0, trk_kp_s0, acq_ki_s0, acq_kp_s0};
         A_PREEQ: preeq_q <= pwdata_i[23:0];
         A_LMS: lms_mu_q <= pwdata_i[3:0];
         A_LOCK: lock_q <= {2'd0, pwdata_i[29:24], 2'd0, pwdata_i[21:16], 4'd0, pwdata_i[11:0]};
-        A_GEAR: gear_q <= {pwdata_i[25:16], 11'd0, pwdata_i[4:0]};
+        A_GEAR: gear_q <= {pwdata_i[25:16], 11'd0, trk_ki2_s0};
         A_TONE:
         tone_q <= {
           pwdata_i[27:24],

@@ -63,6 +63,15 @@ localparam integer ALS_LOOP_INT_MAX = (1 << (ALS_LOOP_INT_W - 1)) - (1 << ALS_LO
 localparam integer ALS_LOOP_KI_W = 5;
 localparam integer ALS_LOOP_GEAR_W = 10;
 
+// stable range of the loop gain fields, each write clamped into it
+localparam integer ALS_LOOP_ACQ_KP_MIN = 12;
+localparam integer ALS_LOOP_ACQ_KP_MAX = 13;
+localparam integer ALS_LOOP_ACQ_KI_MAX = 5;
+localparam integer ALS_LOOP_TRK_KP_MIN = 9;
+localparam integer ALS_LOOP_TRK_KP_MAX = 10;
+localparam integer ALS_LOOP_TRK_KI_MAX = 3;
+localparam integer ALS_LOOP_TRK_KI2_MAX = 10;
+
 // preamble tone estimate
 localparam integer ALS_TONE_THR_W = 6;
 localparam integer ALS_TONE_LEN_W = 5;
