@@ -4,7 +4,7 @@ CHAN_CFLAGS := -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Wextra -I$(CHAN_SRC)
 CHAN_LIBS := -lm
 CHAN_MODEL_C := $(wildcard $(CHAN_SRC)/als_model*.c)
 
-.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq loop-lock loop-hangup lms-alltrans
+.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq loop-lock loop-hangup lms-alltrans loop-gains
 
 $(CHAN_BUILD):
 	mkdir -p $@
@@ -76,3 +76,23 @@ lms-alltrans: $(CHAN_BUILD)/run_twin
 # the figures of make lock on the bit-exact model, three-sector reads on the seeds, offsets and phases of make lock
 loop-lock: $(CHAN_BUILD)/run_twin
 	$(CHAN_BUILD)/run_twin loop-lock dv/tests/cases/bank_default.txt 3 $(LOOP_GEAR_ARG) $(LOCK_SEEDS)
+
+# the loop at the corners of the gain ranges: the make loop-lock reads and half-bit starts and steps (8 seeds per
+# offset) with LOOP and GEAR written as every field at its largest value, each field alone at its largest value
+# with the others at reset, the integral fields at their largest and the proportional fields written as zero,
+# and every field written as zero; the register clamps each written field into its range
+GAIN_CORNERS := 0x004BFFFF:0x03FF001F 0x004B29FD:0x03FF0005 0x004B2F4D:0x03FF0005 0x004BF94D:0x03FF0005 \
+  0x004B294D:0x03FF001F 0x004BF0F0:0x03FF001F 0x004B0000:0x03FF0000
+
+loop-gains: $(CHAN_BUILD)/run_twin
+	@status=0; for corner in $(GAIN_CORNERS); do loop=$${corner%%:*}; gear=$${corner##*:}; \
+	  echo "LOOP $$loop GEAR $$gear"; \
+	  out=$$($(CHAN_BUILD)/run_twin loop-lock dv/tests/cases/bank_default.txt 3 loop=$$loop gear=$$gear \
+	    $(LOCK_SEEDS)) || status=1; \
+	  echo "$$out" | tail -1; \
+	  for scenario in start reacq; do for offset in 5e-4 -5e-4; do \
+	    out=$$($(CHAN_BUILD)/run_twin loop-hangup dv/tests/cases/bank_default.txt $$scenario 101 8 $$offset 0.5 \
+	      reg=24:$$loop reg=34:$$gear) || status=1; \
+	    echo "$$out" | grep summary; \
+	  done; done; \
+	done; exit $$status

@@ -306,12 +306,17 @@ static int warm_pen = -1;
 static int64_t *integrator_trace;
 static long integrator_cycles;
 
-/* GEAR and TONE words of the loop-freq and loop-lock reads, given as gear=<word> and tone=<word>; the reset
-   values otherwise */
+/* LOOP, GEAR and TONE words of the loop-freq and loop-lock reads, given as loop=<word>, gear=<word> and
+   tone=<word>; the reset values otherwise */
+static unsigned loop_word = ALS_LOOP_RESET;
 static unsigned loop_gear = ALS_GEAR_RESET;
 static unsigned loop_tone = ALS_TONE_RESET;
 
 static int gear_argument(const char *arg) {
+  if (!strncmp(arg, "loop=", 5)) {
+    loop_word = (unsigned)strtoul(arg + 5, NULL, 0);
+    return 1;
+  }
   if (!strncmp(arg, "tone=", 5)) {
     loop_tone = (unsigned)strtoul(arg + 5, NULL, 0);
     return 1;
@@ -350,6 +355,10 @@ static void *model_read(struct media_read *rd, const char *bank_path, const char
   als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
   if (warm_pen >= 0) als_mdl_apb_write(m, 0x0020, 0x408u | (unsigned)warm_pen << ALS_DET_WARM_PEN_LSB);
   als_mdl_apb_write(m, 0x0034, loop_gear);
+  if (loop_word != ALS_LOOP_RESET) {
+    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+    als_mdl_apb_write(m, 0x0024, loop_word);
+  }
   if (loop_tone != ALS_TONE_RESET) {
     als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
     als_mdl_apb_write(m, 0x0038, loop_tone);
@@ -1008,6 +1017,10 @@ static int run_loop_lock(int argc, char **argv) {
     als_mdl_apb_write(m, 0x0004, 4);
     als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
     als_mdl_apb_write(m, 0x0034, loop_gear);
+    if (loop_word != ALS_LOOP_RESET) {
+      als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+      als_mdl_apb_write(m, 0x0024, loop_word);
+    }
     if (loop_tone != ALS_TONE_RESET) {
       als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
       als_mdl_apb_write(m, 0x0038, loop_tone);
