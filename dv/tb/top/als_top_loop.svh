@@ -15,6 +15,7 @@
   localparam int LOOP_ACQ_LEN_MAX = 256 - 40 - 64 / 2;
   localparam int unsigned LOOP_GAINS_DEFAULT = 32'h0000_294D;
   localparam int unsigned LOOP_GAINS_MAX = 32'h0000_FFFF;
+  localparam int unsigned GEAR_KI2_MAX = 32'h03FF_001F;
   localparam int LOOP_ACQ_LEN_DEFAULT = 75;
   localparam longint LOOP_END_STEP_BITS = 400;
   localparam int LOOP_PRE_DET = 64;
@@ -40,6 +41,8 @@
   bit loop_after_miss = 0;
   int unsigned loop_word = 0;
   bit loop_word_set = 0;
+  int unsigned loop_gear = 0;
+  bit loop_gear_set = 0;
   int loop_acq_len = LOOP_ACQ_LEN_DEFAULT;
   int loop_sectors = 0;
   longint loop_step_index = -1;
@@ -108,6 +111,8 @@
         loop_settle = 0;
         loop_word = (32'(LOOP_ACQ_LEN_DEFAULT) << 16) | LOOP_GAINS_MAX;
         loop_word_set = 1;
+        loop_gear = GEAR_KI2_MAX;
+        loop_gear_set = 1;
         loop_step_index = sector_start(1, SECTOR_DATA_BITS) + LOOP_STEP_PREAMBLE_BIT;
       end
       "wrap_noise_burst": begin
@@ -146,7 +151,7 @@
     if (loop_end_step)
       what = $sformatf("zero noise, ACQ_LEN %0d, half-bit step %0d bits before the end of the first data field",
                        loop_acq_len, LOOP_END_STEP_BITS);
-    if (test_name == "acq_max_gain_top") what = "zero noise, every loop gain at 15, half-bit step at bit 16 of the second preamble";
+    if (test_name == "acq_max_gain_top") what = "zero noise, every loop gain field written all ones, half-bit step at bit 16 of the second preamble";
     if (burst_from >= 0)
       what = $sformatf("zero noise, reader noise of sigma %.0f on samples %0d to %0d around the track-2 wrap", BURST_SIGMA,
                        burst_from, burst_to - 1);
@@ -191,8 +196,13 @@
     burst_driven += 2;
   endtask
 
+  // the stored gains read back against the model's
   task automatic setup_loop();
+    int unsigned value = 0;
     if (loop_word_set) apb_post(1, REG_LOOP, loop_word);
+    if (loop_gear_set) apb_post(1, REG_GEAR, loop_gear);
+    if (loop_word_set) apb_read(REG_LOOP, value);
+    if (loop_gear_set) apb_read(REG_GEAR, value);
   endtask
 
   task automatic run_loop();

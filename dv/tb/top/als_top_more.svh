@@ -8,10 +8,14 @@
   // other legal values for the configuration registers
   localparam longint CONFIG_LATENCY = 560;
   localparam int unsigned CONFIG_DET = 32'h0000_050A;
-  localparam int unsigned CONFIG_LOOP = 32'h0064_384C;
+  localparam int unsigned CONFIG_LOOP = 32'h0064_3A4C;
   localparam int unsigned CONFIG_PREEQ = 32'h00FC_40FC;
   localparam int unsigned CONFIG_LMS = 32'h0000_0009;
   localparam int unsigned CONFIG_GEAR = 32'h012C_0008;
+
+  // gains outside their ranges, integral fields above and proportional fields below
+  localparam int unsigned CLAMP_LOOP = 32'h0000_F0F0;
+  localparam int unsigned CLAMP_GEAR = 32'hFFFF_FFFF;
 
   int lms_bank = 1;
   longint pending_swap_writes = 0;
@@ -105,6 +109,10 @@
       end
       "config_values": begin
         int unsigned value = 0;
+        apb_post(1, REG_LOOP, CLAMP_LOOP);
+        apb_post(1, REG_GEAR, CLAMP_GEAR);
+        apb_read(REG_LOOP, value);
+        apb_read(REG_GEAR, value);
         apb_post(1, REG_DET, CONFIG_DET);
         apb_post(1, REG_LOOP, CONFIG_LOOP);
         apb_post(1, REG_PREEQ, CONFIG_PREEQ);
