@@ -455,8 +455,9 @@ A tracking error applied while the count is below GEAR_LEN takes the fast gear a
 and later tracking errors take the slow gear. So the first GEAR_LEN tracking errors after a read start or
 after an acquisition interval pull the loop in, and the data field is tracked with the slower integral gain,
 which averages the noise of the tracking error over more bits. With ACQ_LEN of 10 or more the count restarts
-exactly at the end of every interval, because no tracking error is applied from ``e`` to ``e + 15``. TRK_KI2
-and GEAR_LEN take every value. The integral term reaches 2^41 in magnitude at TRK_KI2 = 31 and is
+exactly at the end of every interval, because no tracking error is applied from ``e`` to ``e + 15``. The
+loop takes every value of TRK_KI2 and GEAR_LEN on its inputs, although the register holds TRK_KI2 within its
+stable range (interface manual, section Register map). The integral term reaches 2^41 in magnitude at TRK_KI2 = 31 and is
 saturated to 26 bits before the sum, which does not change the clamped result, because a term of 2^25 or
 more carries ``I`` past the opposite limit from anywhere in its range.
 
@@ -491,8 +492,9 @@ in the hysteresis band. The guard delays a wrap, and a clamp discards the phase 
 beyond it. The timing error sees it as a phase error and pulls it back while it stays below half a bit,
 and beyond that the loop can settle one track-2 bit off. At the specified offsets slips are about 2,000
 bits apart, so the guard acts only where the phase turns back across the wrap soon after a slip, as in the
-zero-noise read of ``read_at_limit``, or with gains above the usable range (with ACQ_KP and ACQ_KI at 15
-the loop without the guard slipped once in about 15 bits on a near-full-scale tone).
+zero-noise read of ``read_at_limit``, or with gains above the stable range that the loop register holds,
+which reach the loop's inputs only in the unit testbench (with ACQ_KP and ACQ_KI at 15 the loop without
+the guard slipped once in about 15 bits on a near-full-scale tone).
 
 Acquisition intervals
 ~~~~~~~~~~~~~~~~~~~~~

@@ -241,7 +241,8 @@ write one to set.
      - LOOP
      - RW
      - see fields
-     - [3:0] ACQ_KP, [7:4] ACQ_KI, [11:8] TRK_KP, [15:12] TRK_KI, [25:16] ACQ_LEN in cycles
+     - [3:0] ACQ_KP, [7:4] ACQ_KI, [11:8] TRK_KP, [15:12] TRK_KI, [25:16] ACQ_LEN in cycles, gains
+       clamped into their ranges below
    * - 0x0028
      - PREEQ
      - RW
@@ -261,8 +262,8 @@ write one to set.
      - GEAR
      - RW
      - see fields
-     - [4:0] TRK_KI2, the slow-gear integral shift in units of 2^-32 bit per bit, [25:16] GEAR_LEN, the
-       tracking errors of the fast gear
+     - [4:0] TRK_KI2, the slow-gear integral shift in units of 2^-32 bit per bit, clamped into its range
+       below, [25:16] GEAR_LEN, the tracking errors of the fast gear
    * - 0x0038
      - TONE
      - RW
@@ -312,16 +313,51 @@ write one to set.
      - capture SRAM, step ``i`` at 0x8000 + 8i (bits 31:0) and 0x8004 + 8i (bits 38:32), rules below
 
 LOOP resets to 0x004B294D (ACQ_KP 13, ACQ_KI 4, TRK_KP 9, TRK_KI 2, ACQ_LEN 75) and PREEQ to
-0x00004000 (P0 0, P1 64, P2 0). The usable gains are ACQ_KP up to 13, ACQ_KI up to 5, TRK_KP up to 10
-and TRK_KI up to 10. Larger gains are accepted and run, and the slips keep their spacing of 64
-track-1 bits with every gain, but lock time, phase error and BER are specified only for the usable gains. The configuration registers must not change during a read or while its
+0x00004000 (P0 0, P1 64, P2 0). The configuration registers must not change during a read or while its
 steps drain. Address bits 1:0 are ignored. Perceptron weights and biases read back sign-extended.
+
+Each loop gain field holds only the range in which the second-order track-2 loop is stable. A write
+stores a gain outside its range as the nearer end of the range, and the field reads back the stored value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - range
+     - reset
+   * - ACQ_KP
+     - 12 to 13
+     - 13
+   * - ACQ_KI
+     - 0 to 5
+     - 4
+   * - TRK_KP
+     - 9 to 10
+     - 9
+   * - TRK_KI
+     - 0 to 3
+     - 2
+   * - TRK_KI2
+     - 0 to 10
+     - 5
+
+A larger integral shift, or an integral shift at its limit with a smaller proportional shift, leaves the
+loop too weakly damped. With TRK_KP 9, TRK_KI 4 gives a steady RMS phase error of 0.07 bit and TRK_KI 6
+never settles, and with TRK_KI 3, TRK_KP 8 gives 0.066 bit. With TRK_KP 11 the phase error still passes
+0.1 bit late in a read, because the tracking errors are applied 16 cycles late. With every gain at 15 the
+loop slips hundreds of times per sector, which breaks the order of the delivered bits. The loop locks
+within 400 preamble bits with a steady RMS phase error of at most 0.04 bit at plus or minus 5x10^-4 on
+the default test channel with every field at its largest value, with each field alone at its largest
+value, with the integral fields at their largest and the proportional fields at their smallest values,
+and with every field at its smallest value (``make loop-gains``). The loop gain grows with
+the own-tap energy of the target and with the pre-equalizer taps, so the ranges hold for the default
+target (about 1,700) and PREEQ. The slips keep their spacing of 64 track-1 bits with any loop word.
 
 GEAR resets to 0x03FF0005 (TRK_KI2 5, GEAR_LEN 1023), because this slow gear cuts the integrator error at
 the end of a data field from 943 to 29 units RMS (``make loop-freq``) and the steady RMS phase error of
 ``make loop-lock`` from 0.0314 to 0.0270 bit with the tone estimate off, while the longest fast gear lets
 the loop pull back the integrator error that the acquisition interval of a later preamble leaves. TRK_KI2
-equal to TRK_KI + 8 gives a single gear, and every value of both fields is accepted.
+equal to TRK_KI + 8 gives a single gear, and GEAR_LEN takes every value.
 
 TONE resets to 0x04100805 (EN 1, XACQ 1, THR 8, LEN 16, CROSS 4), so the preamble tone estimate of the
 architecture manual (section Preamble tone estimate) is on from reset. CROSS is the crosstalk of track 1 into reader 2 relative to the track-1 signal in

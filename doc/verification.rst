@@ -64,6 +64,13 @@ those of ``make lock``, but they can differ more where the phase error stays clo
 184 bits on the first sector of seed 77 at -5x10^-4), and it places each fall of T2_LOCK 16 bits earlier.
 Its falls of T2_LOCK cover all three sectors of every read, more than ``make lock`` checks.
 
+``make loop-gains`` runs the reads of ``make loop-lock`` and 32 reads of ``make loop-hangup`` at half a
+bit (8 seeds for each of a read start and a step at bit 16 of the second preamble, at each offset) at the
+corners of the gain ranges: every gain field at its largest value, each field alone at its largest value,
+the integral fields at their largest with the proportional fields at their smallest values, and every
+field at its smallest value. It writes each corner out of range, so the register's clamp sets it, and
+fails when a read misses a limit.
+
 Each line of a test list gives the test name and its seed, and the top-level list also a cycle budget,
 which plusargs for the testbench may follow. A test passes only on its own ``SUMMARY PASS`` line. A
 failing test that is listed in ``dv/tests/known_failures.txt`` is reported as a known failure, and every
@@ -130,8 +137,9 @@ Top-level tests
    * - ``kd_underrun_t1``
      - known-data LMS with the track-1 known data stalled in mid-sector
    * - ``config_values``
-     - LATENCY, DET, LOOP, PREEQ and LMS written to other legal values and read back before a truncated
-       read with decision-directed LMS
+     - LOOP and GEAR written with the proportional gains below and the integral gains above their ranges
+       and read back as the model's, then LATENCY, DET, LOOP, PREEQ, LMS and GEAR written to other legal
+       values and read back before a truncated read with decision-directed LMS
    * - ``long_runs_t1``, ``long_runs_t2``
      - runs of 200 to 400 equal bits between bursts of 4 to 16 random bits on track 1 (track 2) against
        1010 on the other track, two full sectors in one read at zero noise and +2x10^-4, then a read of one
@@ -190,8 +198,9 @@ Top-level tests
        data field. T2_LOCK must fall before that field ends, the second mark must find it set and LOCKLOSS
        clear, and every interval must last ACQ_LEN cycles
    * - ``acq_max_gain_top``
-     - two full sectors at zero noise and +5x10^-4 with ACQ_KP, ACQ_KI, TRK_KP and TRK_KI at 15, track 2
-       delayed by half a bit from bit 16 of the second preamble; every written bit once, in order and right
+     - two full sectors at zero noise and +5x10^-4 with every gain field of LOOP and GEAR written all ones,
+       so the register holds each at its largest value, and track 2 delayed by half a bit from bit 16 of the
+       second preamble; LOOP and GEAR read back as the model's, every written bit once, in order and right
    * - ``wrap_noise_burst``
      - two full sectors at zero noise and +5x10^-4 with reader noise of sigma 40 codes on both readers over
        320 samples from 32 bits before a wrap of track 2's true phase, which cover the loop's hysteresis of
