@@ -343,9 +343,10 @@ stores a gain outside its range as the nearer end of the range, and the field re
 
 A larger integral shift, or an integral shift at its limit with a smaller proportional shift, leaves the
 loop too weakly damped. With TRK_KP 9, TRK_KI 4 gives a steady RMS phase error of 0.07 bit and TRK_KI 6
-never settles, and with TRK_KI 3, TRK_KP 8 gives 0.066 bit. With TRK_KP 11 the phase error still passes
-0.1 bit late in a read, because the tracking errors are applied 16 cycles late. With every gain at 15 the
-loop slips hundreds of times per sector, which breaks the order of the delivered bits. The loop locks
+never settles, and with TRK_KI 3, TRK_KP 8 gives 0.066 bit. TRK_KI2 11 with TRK_KP 10 lets the phase
+error pass 0.1 bit in the slow gear of a data field, and with TRK_KP 11 the phase error still passes 0.1
+bit late in a read. With every gain at 15 the loop slipped 630 times in two sectors, which breaks the
+order of the delivered bits. The loop locks
 within 400 preamble bits with a steady RMS phase error of at most 0.04 bit at plus or minus 5x10^-4 on
 the default test channel with every field at its largest value, with each field alone at its largest
 value, with the integral fields at their largest and the proportional fields at their smallest values,
@@ -357,7 +358,8 @@ GEAR resets to 0x03FF0005 (TRK_KI2 5, GEAR_LEN 1023), because this slow gear cut
 the end of a data field from 943 to 29 units RMS (``make loop-freq``) and the steady RMS phase error of
 ``make loop-lock`` from 0.0314 to 0.0270 bit with the tone estimate off, while the longest fast gear lets
 the loop pull back the integrator error that the acquisition interval of a later preamble leaves. TRK_KI2
-equal to TRK_KI + 8 gives a single gear, and GEAR_LEN takes every value.
+equal to TRK_KI + 8 gives a single gear, which the range of TRK_KI2 allows for TRK_KI up to 2, and
+GEAR_LEN takes every value.
 
 TONE resets to 0x04100805 (EN 1, XACQ 1, THR 8, LEN 16, CROSS 4), so the preamble tone estimate of the
 architecture manual (section Preamble tone estimate) is on from reset. CROSS is the crosstalk of track 1 into reader 2 relative to the track-1 signal in
