@@ -12,8 +12,8 @@ way, which gave the D rows: D1 and D2 for the known-data count, D3 and D4 for th
 output, D5 to D7 for reacquisition and the lock count (K1, K2), and D8 to D10 for the cross-track
 part of the track-2 early decisions (X1), whose lock runs gave X2 and X3, W1 and W2 for the
 warm-ups that start from the early decisions, G1 for the slip guard of the timing loop, I1 to I3
-for the integrator with fraction bits and two tracking gears, and T1 to T11 for the preamble tone
-estimate. Each row gives the failing case, its
+for the integrator with fraction bits and two tracking gears, T1 to T11 for the preamble tone
+estimate, and L1 to L5 for the ranges of the loop gains, whose sweep found L6. Each row gives the failing case, its
 severity, the fix now in the architecture manual, and the test or run that covers it. A test named here as
 planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
@@ -630,3 +630,62 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - minor
      - ``w = clamp((I >>> 8) + P + Kq)``, ``Kq = (-e) << 16``, and ``e`` takes 16 odd values up to 37.
      - ``make test-model`` (angle against a separate implementation on 200,000 vectors)
+   * - L1
+     - Upper limits alone cannot keep the loop stable, because a proportional gain that is too small for
+       its integral gain fails as well. With every other field at reset, TRK_KP 0, 3 and 6 gave 35, 33 and
+       23 track-2 slips against the channel's 12 in three reads at +5x10^-4, and TRK_KP 7 a steady RMS
+       phase error of 0.094 to 0.121 bit. Each extra slip repeats or drops a track-2 bit.
+     - major
+     - The proportional fields have lower bounds as well (ACQ_KP 12, TRK_KP 9), so the weakest damping
+       that the register admits is the integral fields at their largest with the proportional fields at
+       their smallest, and that corner is run.
+     - ``make loop-gains`` (proportional fields written as zero, integral fields as all ones),
+       ``config_values`` (the clamped LOOP and GEAR read back against the model), ``a_loop_gain_range``
+       in the csr checker
+   * - L2
+     - The usable gains that the interface manual gave failed alone. TRK_KI 10 gave an RMS phase error of
+       0.30 bit and slips of both tracks in the data field, TRK_KI 4 gave 0.055 to 0.07 bit, TRK_KI2 12 and
+       above passed 0.1 bit in the slow gear long after lock, TRK_KP 11 passed 0.1 bit late in a read, and
+       TRK_KP 12 slipped.
+     - major
+     - The ranges come from a sweep of the bit-exact model: ACQ_KP 12 to 13, ACQ_KI 0 to 5, TRK_KP 9 to 10,
+       TRK_KI 0 to 3 and TRK_KI2 0 to 10. TRK_KI2 11 with TRK_KP 10 passed 0.1 bit in the second data field
+       of one read. The lock time is taken from the last bit with a phase error above 0.1 bit, so an
+       excursion in the slow gear fails it, and so does a slip after lock, whose phase error passes half a
+       bit.
+     - ``make loop-gains``; ``acq_max_gain_top`` (every gain field written all ones, every bit once, in
+       order and right)
+   * - L3
+     - The ranges are in shift units, but the tracking gain also scales with the own-tap energy of the
+       target and the acquisition gain with PREEQ. A target of a quarter of the default energy with TRK_KP
+       10 acts as TRK_KP 8 on the default target, which misses the phase error limit, and one of four times
+       the energy acts as TRK_KP 12, which slips. Worked from the scaling rule of the architecture manual.
+     - major
+     - Open. The interface manual states that the ranges hold for the default target and PREEQ. A loop
+       gain that does not depend on the target needs a change of the loop, listed in the README.
+     - none yet; ``make loop-hangup`` with banks of scaled targets (planned)
+   * - L4
+     - ACQ_LEN takes every value. With ACQ_LEN 1023, ACQ_KI 5 and ACQ_KP 0 or 4 the acquisition error runs
+       over the preamble, the mark and the data, the RMS phase error is 0.10 to 0.15 bit, and in one read
+       a track-2 slip in the data field never came, so every later track-2 bit was one place off.
+     - major
+     - The lower bound of ACQ_KP removes these gains. With ACQ_LEN 1023 the loop was run at the largest
+       gains and at the weakest damping of the ranges. ACQ_LEN keeps every value, and the architecture
+       manual's bound on ``ACQ_LEN + LOCK_ON + PRE_DET / 2`` still governs the lock report at the mark.
+     - ``make loop-gains`` (corners with ACQ_LEN 1023)
+   * - L5
+     - GEAR_LEN 0 puts a whole read in the slow gear, so the TRK_KI2 limit must also lock on the first
+       preamble alone. The single gear (TRK_KI2 = TRK_KI + 8) needs the TRK_KI2 limit to be the TRK_KI
+       limit plus 8.
+     - minor
+     - GEAR_LEN 0 with TRK_KI2 at its limit is a corner of the sweep. The TRK_KI2 limit of 10 allows the
+       single gear for TRK_KI up to 2 only, because TRK_KI2 11 failed in the slow gear, and the interface
+       manual says so.
+     - ``make loop-gains`` (GEAR_LEN 0, weakest damping)
+   * - L6
+     - With every gain field at its smallest value and TRK_KI 0, the fast gear is too slow to take out the
+       frequency error that the acquisition interval leaves, and two of the 24 reads of ``make
+       loop-lock`` (seeds 56 and 60 at +5x10^-4) locked only after 716 and 1,088 bits.
+     - major
+     - TRK_KI has a lower bound of 1, with which the worst of those reads locks in 110 bits.
+     - ``make loop-gains`` (every field written as zero)

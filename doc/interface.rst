@@ -335,7 +335,7 @@ stores a gain outside its range as the nearer end of the range, and the field re
      - 9 to 10
      - 9
    * - TRK_KI
-     - 0 to 3
+     - 1 to 3
      - 2
    * - TRK_KI2
      - 0 to 10
@@ -346,7 +346,8 @@ loop too weakly damped. With TRK_KP 9, TRK_KI 4 gives a steady RMS phase error o
 never settles, and with TRK_KI 3, TRK_KP 8 gives 0.066 bit. TRK_KI2 11 with TRK_KP 10 lets the phase
 error pass 0.1 bit in the slow gear of a data field, and with TRK_KP 11 the phase error still passes 0.1
 bit late in a read. With every gain at 15 the loop slipped 630 times in two sectors, which breaks the
-order of the delivered bits. The loop locks
+order of the delivered bits. At the other end, TRK_KI 0 with every other field at its smallest value
+locked two of 24 reads only after 716 and 1,088 bits. The loop locks
 within 400 preamble bits with a steady RMS phase error of at most 0.04 bit at plus or minus 5x10^-4 on
 the default test channel with every field at its largest value, with each field alone at its largest
 value, with the integral fields at their largest and the proportional fields at their smallest values,

@@ -100,6 +100,7 @@
 #define ALS_LOOP_ACQ_KI_MAX 5u
 #define ALS_LOOP_TRK_KP_MIN 9u
 #define ALS_LOOP_TRK_KP_MAX 10u
+#define ALS_LOOP_TRK_KI_MIN 1u
 #define ALS_LOOP_TRK_KI_MAX 3u
 #define ALS_GEAR_TRK_KI2_MAX 10u
 #define ALS_TONE_EN (1u << 0)

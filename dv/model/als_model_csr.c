@@ -113,7 +113,7 @@ static uint32_t loop_word(uint32_t data)
     w = gain_field(w, 0, 15, ALS_ACQ_KP_MIN, ALS_ACQ_KP_MAX);
     w = gain_field(w, 4, 15, 0, ALS_ACQ_KI_MAX);
     w = gain_field(w, 8, 15, ALS_TRK_KP_MIN, ALS_TRK_KP_MAX);
-    return gain_field(w, 12, 15, 0, ALS_TRK_KI_MAX);
+    return gain_field(w, 12, 15, ALS_TRK_KI_MIN, ALS_TRK_KI_MAX);
 }
 
 int als_csr_coef(const als_csr_t *r, int bank, int index) { return (int)als_asr(r->acc[bank][index], 8); }

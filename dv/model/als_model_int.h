@@ -185,6 +185,7 @@ int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state,
 #define ALS_ACQ_KI_MAX 5
 #define ALS_TRK_KP_MIN 9
 #define ALS_TRK_KP_MAX 10
+#define ALS_TRK_KI_MIN 1
 #define ALS_TRK_KI_MAX 3
 #define ALS_TRK_KI2_MAX 10
 #define ALS_GEAR_RESET 0x03FF0005u

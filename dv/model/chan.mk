@@ -77,12 +77,14 @@ lms-alltrans: $(CHAN_BUILD)/run_twin
 loop-lock: $(CHAN_BUILD)/run_twin
 	$(CHAN_BUILD)/run_twin loop-lock dv/tests/cases/bank_default.txt 3 $(LOOP_GEAR_ARG) $(LOCK_SEEDS)
 
-# the loop at the corners of the gain ranges: the make loop-lock reads and half-bit starts and steps (8 seeds per
-# offset) with LOOP and GEAR written as every field at its largest value, each field alone at its largest value
-# with the others at reset, the integral fields at their largest and the proportional fields written as zero,
-# and every field written as zero; the register clamps each written field into its range
+# the loop at the corners of the gain ranges, on the make loop-lock reads and 32 half-bit starts and steps: LOOP
+# and GEAR written with every gain field all ones, each field alone all ones and the others at reset, the
+# integral fields all ones and the proportional fields zero (the weakest damping), every field zero, the first
+# and the weakest damping again with ACQ_LEN 1023, and the weakest damping with GEAR_LEN 0; the register clamps
+# each written field into its range
 GAIN_CORNERS := 0x004BFFFF:0x03FF001F 0x004B29FD:0x03FF0005 0x004B2F4D:0x03FF0005 0x004BF94D:0x03FF0005 \
-  0x004B294D:0x03FF001F 0x004BF0F0:0x03FF001F 0x004B0000:0x03FF0000
+  0x004B294D:0x03FF001F 0x004BF0F0:0x03FF001F 0x004B0000:0x03FF0000 0x03FFFFFF:0x03FF001F 0x03FFF0F0:0x03FF001F \
+  0x004BF0F0:0x0000001F
 
 loop-gains: $(CHAN_BUILD)/run_twin
 	@status=0; for corner in $(GAIN_CORNERS); do loop=$${corner%%:*}; gear=$${corner##*:}; \

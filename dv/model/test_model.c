@@ -1315,6 +1315,9 @@ static void register_test(void)
     idle(m, 1);
     check(als_mdl_apb_read(m, 0x0024, &err) == 0x0000395Cu && err == 0,
           "LOOP proportional gains at their smallest values");
+    als_mdl_apb_write(m, 0x0024, 0x00000000u);
+    idle(m, 1);
+    check(als_mdl_apb_read(m, 0x0024, &err) == 0x0000190Cu && err == 0, "LOOP gains at their smallest values");
     als_mdl_apb_write(m, 0x0024, 0x0123294Du);
     idle(m, 1);
     check(als_mdl_apb_read(m, 0x0024, &err) == 0x0123294Du && err == 0, "LOOP inside the ranges kept");

@@ -195,10 +195,10 @@ module als_csr_sva (
 
   // loop gains within their ranges whatever was written
   a_loop_gain_range :
-  assert property (acq_kp >= ALS_LOOP_ACQ_KP_MIN && acq_kp <= ALS_LOOP_ACQ_KP_MAX &&
-                   acq_ki <= ALS_LOOP_ACQ_KI_MAX && trk_kp >= ALS_LOOP_TRK_KP_MIN &&
-                   trk_kp <= ALS_LOOP_TRK_KP_MAX && trk_ki <= ALS_LOOP_TRK_KI_MAX &&
-                   trk_ki2 <= ALS_LOOP_TRK_KI2_MAX);
+  assert property (int'(acq_kp) >= ALS_LOOP_ACQ_KP_MIN && int'(acq_kp) <= ALS_LOOP_ACQ_KP_MAX &&
+                   int'(acq_ki) <= ALS_LOOP_ACQ_KI_MAX && int'(trk_kp) >= ALS_LOOP_TRK_KP_MIN &&
+                   int'(trk_kp) <= ALS_LOOP_TRK_KP_MAX && int'(trk_ki) >= ALS_LOOP_TRK_KI_MIN &&
+                   int'(trk_ki) <= ALS_LOOP_TRK_KI_MAX && int'(trk_ki2) <= ALS_LOOP_TRK_KI2_MAX);
 
 endmodule
 

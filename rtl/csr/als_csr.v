@@ -388,7 +388,9 @@ module als_csr (
   wire [3:0] trk_kp_s0 = gain_limit(
       pwdata_i[11:8], ALS_LOOP_TRK_KP_MIN[3:0], ALS_LOOP_TRK_KP_MAX[3:0]
   );
-  wire [3:0] trk_ki_s0 = gain_limit(pwdata_i[15:12], 4'd0, ALS_LOOP_TRK_KI_MAX[3:0]);
+  wire [3:0] trk_ki_s0 = gain_limit(
+      pwdata_i[15:12], ALS_LOOP_TRK_KI_MIN[3:0], ALS_LOOP_TRK_KI_MAX[3:0]
+  );
   wire [4:0] trk_ki2_s0 = (pwdata_i[4:0] > ALS_LOOP_TRK_KI2_MAX[4:0]) ? ALS_LOOP_TRK_KI2_MAX[4:0] :
       pwdata_i[4:0];
 

@@ -69,6 +69,7 @@ localparam integer ALS_LOOP_ACQ_KP_MAX = 13;
 localparam integer ALS_LOOP_ACQ_KI_MAX = 5;
 localparam integer ALS_LOOP_TRK_KP_MIN = 9;
 localparam integer ALS_LOOP_TRK_KP_MAX = 10;
+localparam integer ALS_LOOP_TRK_KI_MIN = 1;
 localparam integer ALS_LOOP_TRK_KI_MAX = 3;
 localparam integer ALS_LOOP_TRK_KI2_MAX = 10;
 
