@@ -669,10 +669,13 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        over the preamble, the mark and the data, the RMS phase error is 0.10 to 0.15 bit, and in one read
        a track-2 slip in the data field never came, so every later track-2 bit was one place off.
      - major
-     - The lower bound of ACQ_KP removes these gains. With ACQ_LEN 1023 the loop was run at the largest
-       gains and at the weakest damping of the ranges. ACQ_LEN keeps every value, and the architecture
-       manual's bound on ``ACQ_LEN + LOCK_ON + PRE_DET / 2`` still governs the lock report at the mark.
-     - ``make loop-gains`` (corners with ACQ_LEN 1023)
+     - The lower bound of ACQ_KP removes these gains. ACQ_LEN itself is not limited. With ACQ_LEN 1023 at
+       the largest gains and at the weakest damping of the ranges the steady RMS phase error stays at most
+       0.0385 bit with no fall of T2_LOCK, but the interval of 2,046 bits keeps the phase error above 0.1
+       bit until up to bit 2,138, so the lock time is met only with ACQ_LEN within the bound of the
+       architecture manual (``ACQ_LEN + LOCK_ON + PRE_DET / 2`` at most 256). Whether the slips stay right
+       at ACQ_LEN 1023 was not counted. Open, listed in the README.
+     - ``make loop-gains`` (corners with ACQ_LEN 184)
    * - L5
      - GEAR_LEN 0 puts a whole read in the slow gear, so the TRK_KI2 limit must also lock on the first
        preamble alone. The single gear (TRK_KI2 = TRK_KI + 8) needs the TRK_KI2 limit to be the TRK_KI

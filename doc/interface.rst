@@ -347,13 +347,17 @@ never settles, and with TRK_KI 3, TRK_KP 8 gives 0.066 bit. TRK_KI2 11 with TRK_
 error pass 0.1 bit in the slow gear of a data field, and with TRK_KP 11 the phase error still passes 0.1
 bit late in a read. With every gain at 15 the loop slipped 630 times in two sectors, which breaks the
 order of the delivered bits. At the other end, TRK_KI 0 with every other field at its smallest value
-locked two of 24 reads only after 716 and 1,088 bits. The loop locks
-within 400 preamble bits with a steady RMS phase error of at most 0.04 bit at plus or minus 5x10^-4 on
-the default test channel with every field at its largest value, with each field alone at its largest
-value, with the integral fields at their largest and the proportional fields at their smallest values,
-and with every field at its smallest value (``make loop-gains``). The loop gain grows with
-the own-tap energy of the target and with the pre-equalizer taps, so the ranges hold for the default
-target (about 1,700) and PREEQ. The slips keep their spacing of 64 track-1 bits with any loop word.
+locked two of 24 reads only after 716 and 1,088 bits.
+
+Within the ranges the loop locks within 400 preamble bits with a steady RMS phase error of at most 0.04
+bit at plus or minus 5x10^-4 on the default test channel in these settings (``make loop-gains``): every
+field at its largest value, each field alone at its largest value, the integral fields at their largest
+and the proportional fields at their smallest values, every field at its smallest value, the first and
+the third of these with ACQ_LEN 184, and the third with GEAR_LEN 0. The lock time also needs ACQ_LEN
+within the bound of the architecture manual (section Acquisition intervals). With ACQ_LEN 1023 the phase
+error passed 0.1 bit until about the end of the interval, up to bit 2,138 of a read. The loop gain grows with the
+own-tap energy of the target and with the pre-equalizer taps, so the ranges hold for the default target
+(about 1,700) and PREEQ. The slips keep their spacing of 64 track-1 bits with any loop word.
 
 GEAR resets to 0x03FF0005 (TRK_KI2 5, GEAR_LEN 1023), because this slow gear cuts the integrator error at
 the end of a data field from 943 to 29 units RMS (``make loop-freq``) and the steady RMS phase error of

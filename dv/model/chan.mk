@@ -80,10 +80,11 @@ loop-lock: $(CHAN_BUILD)/run_twin
 # the loop at the corners of the gain ranges, on the make loop-lock reads and 32 half-bit starts and steps: LOOP
 # and GEAR written with every gain field all ones, each field alone all ones and the others at reset, the
 # integral fields all ones and the proportional fields zero (the weakest damping), every field zero, the first
-# and the weakest damping again with ACQ_LEN 1023, and the weakest damping with GEAR_LEN 0; the register clamps
-# each written field into its range
+# and the weakest damping again with ACQ_LEN 184 (the largest that the bound of the architecture manual allows
+# with the reset LOCK and FRAME), and the weakest damping with GEAR_LEN 0; the register clamps each written
+# field into its range
 GAIN_CORNERS := 0x004BFFFF:0x03FF001F 0x004B29FD:0x03FF0005 0x004B2F4D:0x03FF0005 0x004BF94D:0x03FF0005 \
-  0x004B294D:0x03FF001F 0x004BF0F0:0x03FF001F 0x004B0000:0x03FF0000 0x03FFFFFF:0x03FF001F 0x03FFF0F0:0x03FF001F \
+  0x004B294D:0x03FF001F 0x004BF0F0:0x03FF001F 0x004B0000:0x03FF0000 0x00B8FFFF:0x03FF001F 0x00B8F0F0:0x03FF001F \
   0x004BF0F0:0x0000001F
 
 loop-gains: $(CHAN_BUILD)/run_twin

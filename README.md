@@ -62,7 +62,7 @@ header `sw/als_regs.h`.
 | `make pnr PNR_TOP=<unit>` | layout of one unit or sub-unit by the stock flow to the routed, extracted design at WC and BC with reset timing, read by `syn/pnr_report.py`, outside `ci` (needs `FLOW_HOME`) |
 | `make netlist-test`, `make netlist-reset` | a unit's synthesized netlist in place of its RTL in one top-level test, and a netlist from X in Icarus with every control output checked after reset, outside `ci` |
 | `make twin-loop`, `make twin-ber` | loop and BER figures of the double-precision twin |
-| `make twin-alltrans`, `make loop-freq`, `make lms-alltrans`, `make loop-lock`, `make loop-hangup` | the model against the twin on the true phase for 1010 patterns, the loop integrator at every preamble end and data field, LMS updates on 1010 data, the `make lock` figures on the model, lock from phase errors around half a bit on the model |
+| `make twin-alltrans`, `make loop-freq`, `make lms-alltrans`, `make loop-lock`, `make loop-hangup`, `make loop-gains` | the model against the twin on the true phase for 1010 patterns, the loop integrator at every preamble end and data field, LMS updates on 1010 data, the `make lock` figures on the model, lock from phase errors around half a bit on the model, the `make lock` figures and half-bit lock at the corners of the loop gain ranges on the model |
 
 Generated inputs are committed with their generator: `dv/tests/cases/bank_default.txt` (FIR start
 coefficients and 2-D target) from `dv/scripts/fit_targets.py` on channel seeds 1 (fit) and 2 (check),
@@ -191,8 +191,12 @@ of a read only.
   `sat_deep`.
 - On random data the detector's warm-ups converge, so the window position (CAPPOS) changes no pass-1 LLR
   there. Only 1010 data (`capture_1010`, `make test-model`) shows that CAPPOS is used.
-- The usable loop gains of the interface manual come from the gains the passing tests use and the model
-  runs of `make loop-lock`, not from a sweep.
+- The loop gain ranges of the interface manual hold for the default target energy (about 1,700) and
+  PREEQ. The tracking gain scales with the target's own-tap energy, so a target of a quarter or four times
+  that energy moves the loop out of its stable set with gains inside the ranges (worked from the scaling
+  rule, not run). ACQ_LEN is not limited: with ACQ_LEN 1023 the loop at the range corners keeps a steady
+  RMS phase error of at most 0.0385 bit but meets the 400-bit lock time only within the bound of the
+  architecture manual, and its slips were not counted there.
 - Mutants: the waivers of M4 and M27 rest on unproved reasoning, because their miters were not written.
   M35 is proved at layer level at a reduced size.
 - Formal: the detector's step buffer, the progress of a step through a pass and the due rule of the output
