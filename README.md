@@ -93,6 +93,7 @@ bits with the written ones.
 | a read at exactly the read-length limit | one read of full sectors and a shorter last one holding exactly 320 track-2 slips at +5x10^-4, then one sector after a 210-cycle gap: 666,747 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, no late or overrun bit, largest LLR latency 590 and 600; the same with exactly 320 track-1 slips at -5x10^-4 and a 50-cycle gap: 667,387 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, largest LLR latency 590 and 590 | `make test-slip` (`read_at_limit`, `read_at_limit_neg`) |
 | track-2 lock, 45 first-sector reads with default noise (24 from random phases on 12 seeds at each of +5x10^-4 and -5x10^-4, 21 from set start errors of 0 to 0.875 bit, exactly 0.5 among them) and nine three-sector reads (seeds 61, 77 and 79 among them) | worst lock time 262 bits against 400, worst steady RMS phase error 0.0260 bit against 0.04, later sectors locked from their first preamble bit, no fall of T2_LOCK after its first rise in any of the 54 reads | `make lock` |
 | lock from phase errors near half a bit, bit-exact model | read starts and track-2 phase steps at bit 16 of a second preamble, errors 0.375 to 0.625 bit, 32 seeds each at +5x10^-4 and -5x10^-4 (640 reads): no read over 400 bits, worst lock 209 bits, worst steady RMS 0.0343 bit; without the tone estimate 6 of the 640 took more than 400 bits (worst 608) | `make loop-hangup` |
+| loop gain ranges, bit-exact model | 10 corners of the LOOP and GEAR ranges (every field at its largest, each alone at its largest, integral fields largest with proportional fields smallest, every field smallest, two of them with ACQ_LEN 184, one with GEAR_LEN 0), each on the 24 three-sector reads of `make loop-lock` and 32 half-bit starts and steps: worst lock 218 bits (first sector) and 231 (later), worst steady RMS 0.0304 bit, no fall of T2_LOCK; half-bit reads worst lock 165 bits, worst RMS 0.0389 bit | `make loop-gains` |
 | reacquisition | three full sectors at zero noise, track 2 delayed by half a bit from bit 16 of the third preamble: the third sector within 0.1 bit of the true phase from preamble bit 77 at +5x10^-4 and at -5x10^-4 (243 and 223 before the tone estimate), 0 bit errors | `make test-top` (`reacq_pos`, `reacq_neg`) |
 | lock loss | a half-bit track-2 step at bit 300 of the second preamble with default noise: T2_LOCK falls 86 and 85 bits after the step at +5x10^-4 and -5x10^-4, LOCKLOSS set at the next mark | `make test-top` (`lock_loss_pos`, `lock_loss_neg`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
