@@ -150,10 +150,6 @@ of a read only.
   preamble tone estimate was merged. With it, the track-2 loop sits elsewhere on this 1010 read, and taps
   8 and 10 of F12 and tap 10 of F22 do not end nearer the fit. Every coefficient still equals the
   model's. Not analysed.
-- `acq_max_gain_top` (every loop gain at 15, a half-bit step): the slip guard keeps every slip 64 bits
-  apart, but the loop is unstable at these gains. Two sectors hold 495 track-1 and 135 track-2 slips,
-  track-2 beats leave late and 3,169 track-2 bits are wrong, in the model as in the RTL. The gains are
-  accepted, but the loop's usable range ends well below them.
 - `wrap_noise_burst` (reader noise of sigma 40 codes on 320 samples while track 2's phase crosses the wrap
   at +5x10^-4): the loop takes two extra track-2 slips, all at least 64 bits apart, so track 2 repeats
   two bits and 12,350 later bits of the sector are wrong, in the model as in the RTL. In a model replay a
