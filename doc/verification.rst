@@ -137,9 +137,10 @@ Top-level tests
    * - ``kd_underrun_t1``
      - known-data LMS with the track-1 known data stalled in mid-sector
    * - ``config_values``
-     - LOOP and GEAR written with the proportional gains below and the integral gains above their ranges
-       and read back as the model's, then LATENCY, DET, LOOP, PREEQ, LMS and GEAR written to other legal
-       values and read back before a truncated read with decision-directed LMS
+     - LOOP written as zero (ACQ_KP, TRK_KP and TRK_KI below their ranges), then with the proportional
+       gains below and the integral gains above their ranges, and GEAR above its range, each read back as
+       the model's; then LATENCY, DET, LOOP, PREEQ, LMS and GEAR written to other legal values and read
+       back before a truncated read with decision-directed LMS
    * - ``long_runs_t1``, ``long_runs_t2``
      - runs of 200 to 400 equal bits between bursts of 4 to 16 random bits on track 1 (track 2) against
        1010 on the other track, two full sectors in one read at zero noise and +2x10^-4, then a read of one

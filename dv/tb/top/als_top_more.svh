@@ -13,7 +13,8 @@
   localparam int unsigned CONFIG_LMS = 32'h0000_0009;
   localparam int unsigned CONFIG_GEAR = 32'h012C_0008;
 
-  // gains outside their ranges, integral fields above and proportional fields below
+  // gains outside their ranges, every field below, then integral fields above and proportional fields below
+  localparam int unsigned CLAMP_LOOP_LOW = 32'h0000_0000;
   localparam int unsigned CLAMP_LOOP = 32'h0000_F0F0;
   localparam int unsigned CLAMP_GEAR = 32'hFFFF_FFFF;
 
@@ -109,6 +110,8 @@
       end
       "config_values": begin
         int unsigned value = 0;
+        apb_post(1, REG_LOOP, CLAMP_LOOP_LOW);
+        apb_read(REG_LOOP, value);
         apb_post(1, REG_LOOP, CLAMP_LOOP);
         apb_post(1, REG_GEAR, CLAMP_GEAR);
         apb_read(REG_LOOP, value);
