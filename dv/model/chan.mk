@@ -4,7 +4,7 @@ CHAN_CFLAGS := -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Wextra -I$(CHAN_SRC)
 CHAN_LIBS := -lm
 CHAN_MODEL_C := $(wildcard $(CHAN_SRC)/als_model*.c)
 
-.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq loop-lock loop-hangup lms-alltrans loop-burst
+.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq loop-lock loop-hangup lms-alltrans loop-burst loop-gains
 
 $(CHAN_BUILD):
 	mkdir -p $@
@@ -89,3 +89,26 @@ LOSS_READS := loss:93:5e-4 loss:94:-5e-4 loss:201:5e-4 loss:203:-5e-4
 loop-burst: $(CHAN_BUILD)/run_twin
 	$(CHAN_BUILD)/run_twin loop-burst dv/tests/cases/bank_default.txt dv/tests/cases/nnp_bank.txt \
 	  $(foreach r,$(BER_READS),ber:$(r)) $(LOCK_READS) $(WRAP_READS) $(LOSS_READS)
+
+# the loop at the corners of the gain ranges, on the make loop-lock reads and 32 half-bit starts and steps: LOOP
+# and GEAR written with every gain field all ones, each field alone all ones and the others at reset, the
+# integral fields all ones and the proportional fields zero (the weakest damping), every field zero, the first
+# and the weakest damping again with ACQ_LEN 184 (the largest that the bound of the architecture manual allows
+# with the reset LOCK and FRAME), and the weakest damping with GEAR_LEN 0; the register clamps each written
+# field into its range
+GAIN_CORNERS := 0x004BFFFF:0x03FF001F 0x004B29FD:0x03FF0005 0x004B2F4D:0x03FF0005 0x004BF94D:0x03FF0005 \
+  0x004B294D:0x03FF001F 0x004BF0F0:0x03FF001F 0x004B0000:0x03FF0000 0x00B8FFFF:0x03FF001F 0x00B8F0F0:0x03FF001F \
+  0x004BF0F0:0x0000001F
+
+loop-gains: $(CHAN_BUILD)/run_twin
+	@status=0; for corner in $(GAIN_CORNERS); do loop=$${corner%%:*}; gear=$${corner##*:}; \
+	  echo "LOOP $$loop GEAR $$gear"; \
+	  out=$$($(CHAN_BUILD)/run_twin loop-lock dv/tests/cases/bank_default.txt 3 loop=$$loop gear=$$gear \
+	    $(LOCK_SEEDS)) || status=1; \
+	  echo "$$out" | tail -1; \
+	  for scenario in start reacq; do for offset in 5e-4 -5e-4; do \
+	    out=$$($(CHAN_BUILD)/run_twin loop-hangup dv/tests/cases/bank_default.txt $$scenario 101 8 $$offset 0.5 \
+	      reg=24:$$loop reg=34:$$gear) || status=1; \
+	    echo "$$out" | grep summary; \
+	  done; done; \
+	done; exit $$status

@@ -62,7 +62,7 @@ header `sw/als_regs.h`.
 | `make pnr PNR_TOP=<unit>` | layout of one unit or sub-unit by the stock flow to the routed, extracted design at WC and BC with reset timing, read by `syn/pnr_report.py`, outside `ci` (needs `FLOW_HOME`) |
 | `make netlist-test`, `make netlist-reset` | a unit's synthesized netlist in place of its RTL in one top-level test, and a netlist from X in Icarus with every control output checked after reset, outside `ci` |
 | `make twin-loop`, `make twin-ber` | loop and BER figures of the double-precision twin |
-| `make twin-alltrans`, `make loop-freq`, `make lms-alltrans`, `make loop-lock`, `make loop-hangup` | the model against the twin on the true phase for 1010 patterns, the loop integrator at every preamble end and data field, LMS updates on 1010 data, the `make lock` figures on the model, lock from phase errors around half a bit on the model |
+| `make twin-alltrans`, `make loop-freq`, `make lms-alltrans`, `make loop-lock`, `make loop-hangup`, `make loop-gains` | the model against the twin on the true phase for 1010 patterns, the loop integrator at every preamble end and data field, LMS updates on 1010 data, the `make lock` figures on the model, lock from phase errors around half a bit on the model, the `make lock` figures and half-bit lock at the corners of the loop gain ranges on the model |
 | `make loop-burst` | the burst hold on the model: tracking errors, their decaying sums and the holds on the reads of `make lock` and `make ber`, the read of `wrap_noise_burst` on ten seeds with bursts of sigma 10 and 40, and the `lock_loss` reads |
 
 Generated inputs are committed with their generator: `dv/tests/cases/bank_default.txt` (FIR start
@@ -94,6 +94,7 @@ bits with the written ones.
 | a read at exactly the read-length limit | one read of full sectors and a shorter last one holding exactly 320 track-2 slips at +5x10^-4, then one sector after a 210-cycle gap: 666,747 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, no late or overrun bit, largest LLR latency 590 and 600; the same with exactly 320 track-1 slips at -5x10^-4 and a 50-cycle gap: 667,387 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, largest LLR latency 590 and 590 | `make test-slip` (`read_at_limit`, `read_at_limit_neg`) |
 | track-2 lock, 45 first-sector reads with default noise (24 from random phases on 12 seeds at each of +5x10^-4 and -5x10^-4, 21 from set start errors of 0 to 0.875 bit, exactly 0.5 among them) and nine three-sector reads (seeds 61, 77 and 79 among them) | worst lock time 262 bits against 400, worst steady RMS phase error 0.0260 bit against 0.04, later sectors locked from their first preamble bit, no fall of T2_LOCK after its first rise in any of the 54 reads, the loop's lane-0 phase equal to the model's in every cycle of every read | `make lock` |
 | lock from phase errors near half a bit, bit-exact model | read starts and track-2 phase steps at bit 16 of a second preamble, errors 0.375 to 0.625 bit, 32 seeds each at +5x10^-4 and -5x10^-4 (640 reads): no read over 400 bits, worst lock 209 bits, worst steady RMS 0.0343 bit; without the tone estimate 6 of the 640 took more than 400 bits (worst 608) | `make loop-hangup` |
+| loop gain ranges, bit-exact model | 10 corners of the LOOP and GEAR ranges (every field at its largest, each alone at its largest, integral fields largest with proportional fields smallest, every field smallest, two of them with ACQ_LEN 184, one with GEAR_LEN 0), each on the 24 three-sector reads of `make loop-lock` and 32 half-bit starts and steps: worst lock 218 bits (first sector) and 231 (later), worst steady RMS 0.0304 bit, no fall of T2_LOCK; half-bit reads worst lock 165 bits, worst RMS 0.0389 bit | `make loop-gains` |
 | reacquisition | three full sectors at zero noise, track 2 delayed by half a bit from bit 16 of the third preamble: the third sector within 0.1 bit of the true phase from preamble bit 77 at +5x10^-4 and at -5x10^-4 (243 and 223 before the tone estimate), 0 bit errors | `make test-top` (`reacq_pos`, `reacq_neg`) |
 | lock loss | a half-bit track-2 step at bit 300 of the second preamble with default noise: T2_LOCK falls 86 and 85 bits after the step at +5x10^-4 and -5x10^-4, LOCKLOSS set at the next mark | `make test-top` (`lock_loss_pos`, `lock_loss_neg`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
@@ -152,10 +153,6 @@ of a read only.
   preamble tone estimate was merged. With it, the track-2 loop sits elsewhere on this 1010 read, and taps
   8 and 10 of F12 and tap 10 of F22 do not end nearer the fit. Every coefficient still equals the
   model's. Not analysed.
-- `acq_max_gain_top` (every loop gain at 15, a half-bit step): the slip guard keeps every slip 64 bits
-  apart, but the loop is unstable at these gains. Two sectors hold 495 track-1 and 135 track-2 slips,
-  track-2 beats leave late and 3,169 track-2 bits are wrong, in the model as in the RTL. The gains are
-  accepted, but the loop's usable range ends well below them.
 - `wrap_noise_burst` (reader noise of sigma 40 codes on 320 samples while track 2's phase crosses the wrap
   at +5x10^-4): the loop takes two extra track-2 slips, all at least 64 bits apart, so track 2 repeats
   two bits and 12,350 later bits of the sector are wrong, in the model as in the RTL. In a model replay a
@@ -189,8 +186,12 @@ of a read only.
   `sat_deep`.
 - On random data the detector's warm-ups converge, so the window position (CAPPOS) changes no pass-1 LLR
   there. Only 1010 data (`capture_1010`, `make test-model`) shows that CAPPOS is used.
-- The usable loop gains of the interface manual come from the gains the passing tests use and the model
-  runs of `make loop-lock`, not from a sweep.
+- The loop gain ranges of the interface manual hold for the default target energy (about 1,700) and
+  PREEQ. The tracking gain scales with the target's own-tap energy, so a target of a quarter or four times
+  that energy moves the loop out of its stable set with gains inside the ranges (worked from the scaling
+  rule, not run). ACQ_LEN is not limited: with ACQ_LEN 1023 the loop at the range corners keeps a steady
+  RMS phase error of at most 0.0385 bit but meets the 400-bit lock time only within the bound of the
+  architecture manual, and its slips were not counted there.
 - Mutants: the waivers of M4 and M27 rest on unproved reasoning, because their miters were not written.
   M35 is proved at layer level at a reduced size.
 - Formal: the detector's step buffer, the progress of a step through a pass and the due rule of the output
