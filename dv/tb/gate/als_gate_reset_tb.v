@@ -4,7 +4,8 @@ module als_gate_reset_tb;
 
   localparam integer RESET_CYCLES = 8;
   localparam integer RUN_CYCLES = 400;
-  localparam integer CONTROLS = 9;
+  localparam integer CONTROLS = 11;
+  localparam integer CONTROL_BITS = 13;
 
   reg clk;
   reg rst_n;
@@ -65,11 +66,14 @@ module als_gate_reset_tb;
       .te_data_o  (te_data_o)
   );
 
-  wire [CONTROLS-1:0] controls = {
+  // tkeep qualifies the bytes of a beat and is checked with the controls
+  wire [CONTROL_BITS-1:0] controls = {
     t1_tvalid_o,
     t1_tlast_o,
+    t1_tkeep_o,
     t2_tvalid_o,
     t2_tlast_o,
+    t2_tkeep_o,
     pready_o,
     pslverr_o,
     kd1_ready_o,
@@ -95,7 +99,7 @@ module als_gate_reset_tb;
       if (cycle >= 1 && ^controls === 1'bx) begin
         unknown = unknown + 1;
         if (unknown <= 10)
-          $display("ERROR cycle %0d%s: unknown control output {t1_tvalid, t1_tlast, t2_tvalid, t2_tlast, pready, pslverr, kd1_ready, kd2_ready, te_valid} = %b",
+          $display("ERROR cycle %0d%s: unknown control output {t1_tvalid, t1_tlast, t1_tkeep, t2_tvalid, t2_tlast, t2_tkeep, pready, pslverr, kd1_ready, kd2_ready, te_valid} = %b",
                    cycle, cycle < RESET_CYCLES ? " in reset" : "", controls);
       end
     end
