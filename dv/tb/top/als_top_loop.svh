@@ -208,6 +208,9 @@
       loop_c0 = cycle;
       loop_start_index = 2 * (ticks - chan_origin);
     end
+`ifdef ALS_GATES_ITR
+    $fatal(1, "the loop phase register and acquisition mode are not visible in a netlist of als_itr");
+`else
     loop_rtl_tau.push_back(longint'($signed(dut.u_itr.u_nco.tau_q)));
     loop_lock.push_back(dut.itr_lock === 1'b1);
     if (dut.u_itr.u_als_itr_sva.acq_mode === 1'b1 && !acq_previous) begin
@@ -216,6 +219,7 @@
     end
     if (dut.u_itr.u_als_itr_sva.acq_mode === 1'b1) acq_lengths[acq_lengths.size()-1]++;
     acq_previous = dut.u_itr.u_als_itr_sva.acq_mode === 1'b1;
+`endif
   endtask
 
   // intake cycle of track-2 bit j of the channel
