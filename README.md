@@ -115,7 +115,7 @@ bits with the written ones.
 | synthesis of units alone (ports of a unit top at 200 ps), slow corner before placement, on the RTL before the loop, cross-track, due-rule, capture and known-data changes listed above, except where said | als_out 76,894 cells +510.3 ps, als_out_stream 39,736 +697.7 ps, als_itr 32,819 +209.0 ps, als_frm 66,473 +477.5 ps, als_csr 43,881 +796.6 ps, als_eq 112,338 +267.5 ps, als_eq_fir at 8 bits 15,616 +546.0 ps, als_det_unit 97,602 +334.8 ps, als_det_llr 20,114 +575.6 ps, als_nnp 451,227 +530.8 ps; als_frm with the cross-track term 82,335 cells +58.6 ps; on the final RTL: als_itr with the slip guard, the gears and the tone estimate 37,555 cells +235.1 ps (worst path from the tracking error to the integrator term), als_frm with the early decisions in the step records 39,256 cells +86.6 ps, als_itr_nco alone with the slip guard +841.0 ps; on commit 1f064c8: als_out 79,845 cells 10,907.7 um2 +565.9 ps, als_csr 44,479 cells 12,497.5 um2 +833.3 ps, and als_eq 112,338 cells 14,343.3 um2 +267.5 ps, als_frm 39,256 cells 7,081.7 um2 +86.6 ps and als_itr 37,555 cells 4,685.7 um2 +235.1 ps unchanged; one unit at a time on a shared machine, 5 min 24 s (als_frm) to 39 min 44 s (als_eq) and at most 1.1 GB resident | `make synth SYNTH_TOP=<unit>` |
 | synthesis of the full block with both passes and the noise predictor, before the capture SRAM and the split of the predictor's adder trees | 1,918,299 cells, 254,341 um2, worst setup slack +73.7 ps at the slow corner before placement, no negative slack; worst per unit: u_nnp +73.7 ps (product to adder-tree register), u_det2 +82.2 ps and u_det1 +87.2 ps (branch metric to ACS), u_eq +90.9 ps (LMS update), u_itr +109.8 ps (phase register), u_out +115.8 ps, u_frm +270.4 ps; 3 h 41 min on one core, 13.2 GB peak memory | `make synth` |
 | layout of als_out sub-units, WC and BC with reset timing, before the due-rule change and the spill flag of als_out_pack | als_out_scale (one of four, 800 cells): setup +576.0 / +1,106.8 ps, hold +32.8 / +39.7 ps; als_out_pack (one of two, 522 cells): setup +1,112.3 / +1,346.0 ps, hold +6.2 / +25.7 ps, recovery +1,440.4 / +1,498.7 ps, removal +21.8 / +33.3 ps; every net routed, 0 router DRC violations | `make pnr PNR_TOP=als_out_scale`, `make pnr PNR_TOP=als_out_pack` |
-| unit netlists in the top level, on commit 1f064c8 | the synthesized netlist of als_out (`zero_noise`), als_itr (`reads`), als_frm (`reads`) and als_csr (`regs`), each in place of its RTL, pass; the als_eq netlist in the top level has not been run on this commit | `make netlist-test` |
+| unit netlists in the top level, on commit 1f064c8 | the synthesized netlists of als_out (`zero_noise`), als_itr (`reads`), als_frm (`reads`), als_csr (`regs`) and als_eq (`reads`), each in place of its RTL, pass | `make netlist-test` |
 | unit netlists from X, on the same RTL | als_out, als_itr, als_frm, als_csr and als_eq netlists in Icarus with the RTL of the other units, every register from X: the nine control outputs and both streams' tkeep known from the second reset cycle to 400 cycles after the release | `make netlist-reset` |
 | full `.ci/run` on a clean clone with an empty HOME | lint, test (58 top-level tests, 53 pass, 5 known failures; test-itr with one known failure), elab, formal (9 of 9 proved or reached), mutants-ci (32 rows, 23 killed, 7 proved equivalent, 2 waived) and coverage passed in 31 min 40 s on 8 cores, on the design of this README before its last edits of figures and known issues | `.ci/run` |
 
@@ -218,7 +218,7 @@ of a read only.
   (15,616); als_det_unit (97,602), which needs a reduced size; and als_nnp_layer, not synthesized alone.
   The runs of als_det_llr, als_frm_lms and als_eq_fir were stopped when shared memory fell under 2 GB.
   `make netlist-test` takes a unit only, because the testbench compares pass-1 steps inside the top, and
-  the whole-block netlist has not been run in `make netlist-reset`. The netlist tests of als_det and
-  als_nnp have not been run, and the als_eq netlist has not been run in the top level.
+  the whole-block netlist has not been run in `make netlist-reset`. The netlists of als_det and als_nnp
+  have not been run in either test.
 - Release 1.0 has not been made: not every target was run again on the final design (`make synth` of the
   block and `make pnr` of every unit), and the known issues above are open.
