@@ -90,7 +90,7 @@ void *als_mdl_itr_create(void);
 void als_mdl_itr_free(void *h);
 void als_mdl_itr_config(void *h, int acq_kp, int acq_ki, int trk_kp, int trk_ki, int acq_len, unsigned preeq,
                         unsigned lock);
-/* GEAR register word, TRK_KI2 in [4:0] and GEAR_LEN in [25:16] */
+/* GEAR register word, TRK_KI2 in [4:0], GEAR_LEN in [25:16] and FHOLD in [28] */
 void als_mdl_itr_gear(void *h, unsigned gear);
 /* TONE register word, EN [0], XACQ [2], THR [13:8], LEN [20:16], CROSS [27:24] */
 void als_mdl_itr_tone(void *h, unsigned tone);

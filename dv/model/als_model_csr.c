@@ -83,6 +83,7 @@ void als_csr_loop_cfg(const als_csr_t *r, als_loop_cfg_t *cfg)
     cfg->acq_len = (r->loop >> 16) & 1023;
     cfg->trk_ki2 = r->gear & 31;
     cfg->gear_len = (r->gear >> 16) & 1023;
+    cfg->fhold = (r->gear >> 28) & 1;
     cfg->tone_en = r->tone & 1;
     cfg->tone_thr = (r->tone >> 8) & 63;
     cfg->tone_len = (r->tone >> 16) & 31;
@@ -511,7 +512,7 @@ void als_csr_access(als_model_t *m, int addr, int write, uint32_t data, uint32_t
         break;
     case 0x34:
         if (write)
-            r->gear = data & 0x03FF001Fu;
+            r->gear = data & ALS_GEAR_MASK;
         *value = r->gear;
         break;
     case 0x38:

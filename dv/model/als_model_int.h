@@ -177,7 +177,8 @@ int als_det_expected(uint32_t own, uint32_t cross, int type, int bin, int state,
 #define ALS_LOOP_ACQ_START 6
 #define ALS_LOCK_MAX 63
 #define ALS_SLIP_GAP 64
-#define ALS_GEAR_RESET 0x03FF0005u
+#define ALS_GEAR_RESET 0x13FF0005u
+#define ALS_GEAR_MASK 0x13FF001Fu
 #define ALS_TONE_RESET 0x04100805u
 #define ALS_TONE_MASK 0x0F1F3F05u
 #define ALS_TONE_LEVEL 2048
@@ -191,6 +192,7 @@ typedef struct {
     int trk_ki;
     int trk_ki2;
     int gear_len;
+    int fhold;
     int acq_len;
     int preeq[3];
     int lock_thr;
@@ -222,7 +224,9 @@ typedef struct {
     int gear_count;
     int lock;
     int lock_count;
+    int lock_hist[32];
     int64_t acq_start[ALS_ACQ_STARTS];
+    int acq_hold[ALS_ACQ_STARTS];
     int acq_starts;
     int err_acq[32];
     int err_acq_vld[32];

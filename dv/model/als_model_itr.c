@@ -79,6 +79,7 @@ void als_loop_start(als_loop_t *l, int64_t c)
 void als_loop_acq_start(als_loop_t *l, int64_t c)
 {
     l->acq_start[l->acq_starts % ALS_ACQ_STARTS] = c;
+    l->acq_hold[l->acq_starts % ALS_ACQ_STARTS] = -1;
     l->acq_starts++;
 }
 
@@ -95,15 +96,35 @@ static int loop_acq_cycle(const als_loop_t *l, const als_loop_cfg_t *cfg, int64_
     return 0;
 }
 
-/* start of the interval that holds cycle c */
-static int64_t loop_acq_latest(const als_loop_t *l, int64_t c)
+/* slot of the latest start at or before cycle c, or -1 */
+static int loop_acq_slot(const als_loop_t *l, int64_t c)
 {
     int i;
 
     for (i = l->acq_starts - 1; i >= 0 && i >= l->acq_starts - ALS_ACQ_STARTS; i--)
         if (l->acq_start[i % ALS_ACQ_STARTS] <= c)
-            return l->acq_start[i % ALS_ACQ_STARTS];
-    return INT64_MIN / 2;
+            return i % ALS_ACQ_STARTS;
+    return -1;
+}
+
+/* start of the interval that holds cycle c */
+static int64_t loop_acq_latest(const als_loop_t *l, int64_t c)
+{
+    int slot = loop_acq_slot(l, c);
+
+    return slot < 0 ? INT64_MIN / 2 : l->acq_start[slot];
+}
+
+/* An interval that starts while T2_LOCK is set keeps the frequency when FHOLD is set, so its acquisition errors
+   take the proportional gain only and leave I and the gear count alone. The framing may report a start after
+   the loop has run its cycle, so the choice is made at the interval's first error from the lock history. */
+static int loop_acq_fhold(als_loop_t *l, const als_loop_cfg_t *cfg, int slot)
+{
+    int64_t start = l->acq_start[slot];
+
+    if (l->acq_hold[slot] < 0)
+        l->acq_hold[slot] = cfg->fhold && start > l->c0 && l->lock_hist[(start - 1) & 31];
+    return l->acq_hold[slot];
 }
 
 /* first tracking cycle after an interval */
@@ -158,12 +179,14 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     int held = acq_vld && loop_tone_hold(l, cfg, c - ALS_LOOP_DLY_ACQ);
     int64_t ea = acq_vld && !held ? l->err_acq[slot] : 0;
     int64_t et = trk_vld ? l->err_trk[slot] : 0;
+    int fhold;
     int64_t p;
     int64_t w;
     int kt;
     int lane;
     int64_t x;
 
+    fhold = acq_vld && loop_acq_fhold(l, cfg, loop_acq_slot(l, c - ALS_LOOP_DLY_ACQ));
     l->err_acq_vld[slot] = 0;
     l->err_trk_vld[slot] = 0;
 
@@ -185,11 +208,12 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     w = w > W_MAX ? W_MAX : (w < -W_MAX ? -W_MAX : w);
     l->word = w;
 
-    /* the fast gear restarts at the end of every interval, held or not */
-    if (loop_acq_end(l, cfg, c))
+    /* every acquisition error of an interval without the frequency hold, held by the tone or not, restarts the
+       fast gear */
+    if (acq_vld && !fhold)
         l->gear_count = 0;
     kt = l->gear_count < cfg->gear_len ? cfg->trk_ki + I_FRAC : cfg->trk_ki2;
-    l->integ += ea * ((int64_t)1 << (cfg->acq_ki + I_FRAC)) + et * ((int64_t)1 << kt);
+    l->integ += (fhold ? 0 : ea * ((int64_t)1 << (cfg->acq_ki + I_FRAC))) + et * ((int64_t)1 << kt);
     l->integ = l->integ > I_MAX ? I_MAX : (l->integ < -I_MAX ? -I_MAX : l->integ);
     if (trk_vld && l->gear_count < cfg->gear_len)
         l->gear_count++;
@@ -205,6 +229,7 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
         else if (l->lock_count <= cfg->lock_off)
             l->lock = 0;
     }
+    l->lock_hist[c & 31] = l->lock;
 
     /* track-1 bits of the cycle, lane 0 first */
     memset(slots, 0, sizeof(*slots));
@@ -410,6 +435,7 @@ static void loop_cfg_default(als_loop_cfg_t *cfg)
     cfg->trk_ki = 2;
     cfg->trk_ki2 = (int)(ALS_GEAR_RESET & 31u);
     cfg->gear_len = (int)((ALS_GEAR_RESET >> 16) & 1023u);
+    cfg->fhold = (int)((ALS_GEAR_RESET >> 28) & 1u);
     cfg->acq_len = 75;
     cfg->preeq[0] = 0;
     cfg->preeq[1] = 64;
@@ -459,6 +485,7 @@ void als_mdl_itr_gear(void *h, unsigned gear)
 
     u->it.cfg.trk_ki2 = (int)(gear & 31u);
     u->it.cfg.gear_len = (int)((gear >> 16) & 1023u);
+    u->it.cfg.fhold = (int)((gear >> 28) & 1u);
 }
 
 void als_mdl_itr_tone(void *h, unsigned tone)

@@ -306,14 +306,20 @@ static int warm_pen = -1;
 static int64_t *integrator_trace;
 static long integrator_cycles;
 
-/* GEAR and TONE words of the loop-freq and loop-lock reads, given as gear=<word> and tone=<word>; the reset
-   values otherwise */
+/* LOOP, GEAR and TONE words of the loop-freq and loop-lock reads, given as loop=<word>, gear=<word> and
+   tone=<word>; the reset values otherwise */
+#define LOOP_RESET 0x004B294Du
+static unsigned loop_word = LOOP_RESET;
 static unsigned loop_gear = ALS_GEAR_RESET;
 static unsigned loop_tone = ALS_TONE_RESET;
 
 static int gear_argument(const char *arg) {
   if (!strncmp(arg, "tone=", 5)) {
     loop_tone = (unsigned)strtoul(arg + 5, NULL, 0);
+    return 1;
+  }
+  if (!strncmp(arg, "loop=", 5)) {
+    loop_word = (unsigned)strtoul(arg + 5, NULL, 0);
     return 1;
   }
   if (strncmp(arg, "gear=", 5)) return 0;
@@ -350,6 +356,10 @@ static void *model_read(struct media_read *rd, const char *bank_path, const char
   als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
   if (warm_pen >= 0) als_mdl_apb_write(m, 0x0020, 0x408u | (unsigned)warm_pen << ALS_DET_WARM_PEN_LSB);
   als_mdl_apb_write(m, 0x0034, loop_gear);
+  if (loop_word != LOOP_RESET) {
+    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+    als_mdl_apb_write(m, 0x0024, loop_word);
+  }
   if (loop_tone != ALS_TONE_RESET) {
     als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
     als_mdl_apb_write(m, 0x0038, loop_tone);
@@ -882,6 +892,9 @@ static double lock_phase_of(int seed) {
    every data field, which fails above the 114 units that a 1010 data field needs to coast */
 #define COAST_UNITS 114
 
+/* the tracking errors of the sync mark are all applied by this data bit, so a 1010 field coasts from there */
+#define COAST_FROM 64
+
 static int run_loop_freq(int argc, char **argv) {
   int sectors = atoi(argv[1]), a, s, t, result = 0;
   double worst[2] = {0, 0}, square[2] = {0, 0}, worst_field = 0, worst_end = 0, square_end = 0;
@@ -919,12 +932,16 @@ static int run_loop_freq(int argc, char **argv) {
       int later = s > 0;
       if (given == 3) {
         long field = (long)ceil(als_chan_t2_instant(rd.chan, media_sector_start(s) + HEADER_BITS));
+        long coast = (long)ceil(als_chan_t2_instant(rd.chan, media_sector_start(s) + HEADER_BITS + COAST_FROM));
         double field_error = (double)integrator_trace[field / 2] / INTEGRATOR_UNIT - offset;
+        double coast_error = (double)integrator_trace[coast / 2] / INTEGRATOR_UNIT - offset;
         printf("seed %d runs on track %d offset %+.0e zero noise sector %d: preamble end at bit %ld, integrator error "
-               "%+.0f units; data field start at bit %ld, %+.0f units\n",
-               seed, runs_track, offset, s, index, error * 16777216.0, field, field_error * 16777216.0);
+               "%+.0f units; data field start at bit %ld, %+.0f units; field bit %d, %+.0f units\n",
+               seed, runs_track, offset, s, index, error * 16777216.0, field, field_error * 16777216.0, COAST_FROM,
+               coast_error * 16777216.0);
         if (fabs(field_error) > fabs(worst_field)) worst_field = field_error;
-        if (fabs(field_error) * 16777216.0 > COAST_UNITS) result = 1;
+        if (fabs(coast_error) > fabs(worst_field)) worst_field = coast_error;
+        if (fabs(field_error) * 16777216.0 > COAST_UNITS || fabs(coast_error) * 16777216.0 > COAST_UNITS) result = 1;
         fields++;
         continue;
       }

@@ -649,7 +649,8 @@ static void slip_guard_tone_test(void)
 
 /* loop filter against a separate reading of the rule: errors applied 10 and 16 cycles late by the mode of
    their own cycle, none in e + 10 to e + 15 after an interval ending at e, the integrator in 2^-32 units,
-   and the fast gear counted from each e */
+   the gear count cleared by every acquisition error, and with FHOLD an interval that starts while T2_LOCK
+   is set applies its acquisition errors without the integral term and keeps the gear count */
 static int64_t floor_shift(int64_t x, int n)
 {
     return x >= 0 ? x / ((int64_t)1 << n) : -((-x + ((int64_t)1 << n) - 1) / ((int64_t)1 << n));
@@ -667,11 +668,22 @@ static int acquiring(const long *starts, int count, int length, long c)
     return 0;
 }
 
+static int latest_start(const long *starts, int count, long c)
+{
+    int i;
+
+    for (i = count - 1; i >= 0; i--)
+        if (starts[i] <= c)
+            return i;
+    return -1;
+}
+
 static void gear_random_test(void)
 {
     enum { CYCLES = 6000, STARTS = 24 };
     static int err_acq[CYCLES];
     static int err_trk[CYCLES];
+    static int lock_after[CYCLES];
     const int64_t integ_max = ((int64_t)1 << 23) - 256;
     als_loop_cfg_t cfg;
     als_loop_t loop;
@@ -682,8 +694,9 @@ static void gear_random_test(void)
     long fast = 0;
     long clamped = 0;
     long dropped = 0;
+    long held = 0;
     int read;
-    char what[256];
+    char what[384];
 
     memset(&cfg, 0, sizeof(cfg));
     cfg.lock_thr = 48;
@@ -704,6 +717,7 @@ static void gear_random_test(void)
         cfg.trk_ki2 = (int)(rand24(&seed) % 32u);
         cfg.acq_len = (int)(rand24(&seed) % 4u == 0 ? rand24(&seed) % 20u : rand24(&seed) % 200u);
         cfg.gear_len = (int)(read % 5 == 0 ? 1023u : (read % 5 == 1 ? 0u : rand24(&seed) % 1024u));
+        cfg.fhold = read % 2;
         als_loop_start(&loop, 0);
         starts[0] = 0;
         for (c = 0; c < CYCLES; c++) {
@@ -712,6 +726,7 @@ static void gear_random_test(void)
             int64_t et = 0;
             int acq_applied;
             int trk_applied;
+            int hold = 0;
             int64_t w;
             long x;
             int kt;
@@ -735,23 +750,29 @@ static void gear_random_test(void)
                     trk_applied = 0;
                     dropped++;
                 }
-            if (acq_applied)
+            if (acq_applied) {
+                long start = starts[latest_start(starts, nstarts, c - ALS_LOOP_DLY_ACQ)];
                 ea = err_acq[c - ALS_LOOP_DLY_ACQ];
+                hold = cfg.fhold && start > 0 && lock_after[start - 1];
+                held += hold;
+            }
             if (trk_applied)
                 et = err_trk[c - ALS_LOOP_DLY_TRK];
 
             w = floor_shift(integ, 8) + ea * ((int64_t)1 << cfg.acq_kp) + et * ((int64_t)1 << cfg.trk_kp);
             w = clamp64(w, (1 << 22) - 1);
-            if (c > 0 && !acquiring(starts, nstarts, cfg.acq_len, c) && acquiring(starts, nstarts, cfg.acq_len, c - 1))
+            if (acq_applied && !hold)
                 count = 0;
             kt = count < cfg.gear_len ? cfg.trk_ki + 8 : cfg.trk_ki2;
             if (trk_applied && count < cfg.gear_len)
                 fast++;
             else if (trk_applied)
                 slow++;
-            integ = clamp64(integ + ea * ((int64_t)1 << (cfg.acq_ki + 8)) + et * ((int64_t)1 << kt), integ_max);
-            if (trk_applied)
+            integ = clamp64(integ + (hold ? 0 : ea * ((int64_t)1 << (cfg.acq_ki + 8))) + et * ((int64_t)1 << kt),
+                            integ_max);
+            if (trk_applied && count < cfg.gear_len)
                 count++;
+            lock_after[c] = loop.lock;
             if (integ == integ_max || integ == -integ_max)
                 clamped++;
             if (loop.word != w || loop.integ != integ)
@@ -760,10 +781,10 @@ static void gear_random_test(void)
     }
     snprintf(what, sizeof(what),
              "loop filter with gear: %d reads, %ld fast and %ld slow tracking errors, %ld dropped after an interval, "
-             "%ld cycles at the integrator limit, %ld mismatches",
-             read, fast, slow, dropped, clamped, mismatches);
+             "%ld acquisition errors with the frequency hold, %ld cycles at the integrator limit, %ld mismatches",
+             read, fast, slow, dropped, held, clamped, mismatches);
     printf("%s\n", what);
-    check(mismatches == 0 && fast > 10000 && slow > 10000 && clamped > 0 && dropped > 0, what);
+    check(mismatches == 0 && fast > 10000 && slow > 10000 && held > 1000 && clamped > 0 && dropped > 0, what);
 }
 
 /* a constant tracking error of one: 2^(TRK_KI + 8) for GEAR_LEN errors after each interval, then 2^TRK_KI2 */
@@ -1292,7 +1313,7 @@ static void register_test(void)
     als_mdl_apb_write(m, 0x0020, 0xFFFFFFFFu);
     idle(m, 1);
     check(als_mdl_apb_read(m, 0x0020, &err) == 0x003F0FFFu && err == 0, "DET holds LLR_SCALE, BM_SHIFT and WARM_PEN");
-    check(als_mdl_apb_read(m, 0x0034, &err) == 0x03FF0005u && err == 0, "GEAR reset value");
+    check(als_mdl_apb_read(m, 0x0034, &err) == 0x13FF0005u && err == 0, "GEAR reset value");
     check(als_mdl_apb_read(m, 0x0038, &err) == 0x04100805u && err == 0, "TONE reset value");
     als_mdl_apb_write(m, 0x0038, 0xFFFFFFFFu);
     idle(m, 1);
@@ -1301,7 +1322,7 @@ static void register_test(void)
     idle(m, 1);
     als_mdl_apb_write(m, 0x0034, 0xFFFFFFFFu);
     idle(m, 1);
-    check(als_mdl_apb_read(m, 0x0034, &err) == 0x03FF001Fu && err == 0, "GEAR holds TRK_KI2 and GEAR_LEN only");
+    check(als_mdl_apb_read(m, 0x0034, &err) == 0x13FF001Fu && err == 0, "GEAR holds TRK_KI2, GEAR_LEN and FHOLD only");
     als_mdl_apb_write(m, 0x2400 + 4 * 7 + 2, 0x000000F3u);
     idle(m, 1);
     als_mdl_apb_write(m, 0x2A00 + 4 * 33 + 1, 0x12345680u);

@@ -21,6 +21,8 @@ module als_itr_sva (
     input logic [ 9:0] gear_q,
     input logic [ 9:0] gear_len,
     input logic        gear_fast,
+    input logic        fhold,
+    input logic        freq_hold,
     input logic        pre2,
     input logic        read_start,
     input logic [11:0] age_ahead,
@@ -262,7 +264,10 @@ module als_itr_sva (
   assert property (gear_clear |=> gear_q == 10'd0);
 
   a_gear_with_acq :
-  assert property (acq_apply |-> gear_clear);
+  assert property (acq_apply && !freq_hold |-> gear_clear);
+
+  a_gear_kept_on_hold :
+  assert property (freq_hold |-> !gear_clear);
 
   logic [9:0] gear_next;
 
@@ -304,6 +309,32 @@ module als_itr_sva (
 
   a_one_error_per_cycle :
   assert property (!(acq_apply && trk_apply));
+
+  // frequency hold, chosen from T2_LOCK of the interval's start cycle, eight cycles before its first error
+  int since_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_read <= 0;
+    end else if (read_start) begin
+      since_read <= 1;
+    end else if (since_read < (1 << 20)) begin
+      since_read <= since_read + 1;
+    end
+  end
+
+  a_fhold_choice :
+  assert property (pre2 && acq_len != 10'd0 && !read_start |->
+      freq_hold == (fhold && since_read >= 9 && $past(lock_q, 8)));
+
+  a_fhold_kept :
+  assert property (!(pre2 && acq_len != 10'd0) && !$past(read_start) |-> $stable(freq_hold));
+
+  a_fhold_read_start :
+  assert property (!(pre2 && acq_len != 10'd0) && $past(read_start) |-> !freq_hold);
+
+  a_fhold_integral :
+  assert property (acq_apply && freq_hold |=> intg_s1 == 26'd0);
 
   // lock count and its thresholds
   a_lock_hold :
@@ -399,6 +430,12 @@ module als_itr_sva (
   c_slow_gear :
   cover property (trk_apply && !gear_fast);
 
+  c_fhold :
+  cover property (acq_apply && freq_hold);
+
+  c_fhold_restart :
+  cover property (pre2 && !read_start && since_start < int'(acq_len) && freq_hold != $past(freq_hold));
+
   c_three_samples :
   cover property (rd_s4 && count_s4 == 3'd3);
 
@@ -427,6 +464,8 @@ bind als_itr als_itr_sva u_als_itr_sva (
     .gear_q       (u_loop.gear_q),
     .gear_len     (csr_gear_len_i),
     .gear_fast    (u_loop.gear_fast),
+    .fhold        (csr_fhold_i),
+    .freq_hold    (u_loop.freq_hold),
     .pre2         (u_loop.pre_q),
     .read_start   (u_loop.read_start),
     .age_ahead    (u_loop.age_ahead),

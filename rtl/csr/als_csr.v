@@ -32,6 +32,7 @@ module als_csr (
     output wire [ 3:0] csr_trk_ki_o,
     output wire [ 4:0] csr_trk_ki2_o,
     output wire [ 9:0] csr_gear_len_o,
+    output wire        csr_fhold_o,
     output wire [ 9:0] csr_acq_len_o,
     output wire [23:0] csr_preeq_o,
     output wire [ 7:0] csr_lock_thr_o,
@@ -109,7 +110,7 @@ module als_csr (
   localparam [31:0] DET_RESET = 32'h0030_0408;
   localparam [31:0] LOOP_RESET = 32'h004B_294D;
   localparam [31:0] LOCK_RESET = 32'h0C28_0330;
-  localparam [31:0] GEAR_RESET = 32'h03FF_0005;
+  localparam [31:0] GEAR_RESET = 32'h13FF_0005;
   localparam [31:0] TONE_RESET = 32'h0410_0805;
   localparam [31:0] PREEQ_RESET = 32'h0000_4000;
   localparam integer NN_NUM = ALS_NN_W_NUM + ALS_NN_B_NUM;
@@ -157,6 +158,7 @@ module als_csr (
   reg  [         3:0] lms_mu_q;
   reg  [        31:0] lock_q;
   reg  [        25:0] gear_q;
+  reg                 fhold_q;
   reg  [        27:0] tone_q;
   reg  [        31:0] tgt_own_q                                   [         0:1];
   reg  [        31:0] tgt_cross_q                                 [         0:1];
@@ -292,7 +294,7 @@ module als_csr (
       A_PREEQ: reg_rdata_s0 = {8'd0, preeq_q};
       A_LMS: reg_rdata_s0 = {28'd0, lms_mu_q};
       A_LOCK: reg_rdata_s0 = lock_q;
-      A_GEAR: reg_rdata_s0 = {6'd0, gear_q};
+      A_GEAR: reg_rdata_s0 = {3'd0, fhold_q, 2'd0, gear_q};
       A_TONE: reg_rdata_s0 = {4'd0, tone_q};
       A_SATCNT1: reg_rdata_s0 = {16'd0, sat_cnt1_q};
       A_SATCNT2: reg_rdata_s0 = {16'd0, sat_cnt2_q};
@@ -414,6 +416,14 @@ module als_csr (
         };
         default: ;
       endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fhold_q <= GEAR_RESET[28];
+    end else if (wr_reg && addr_s0 == A_GEAR) begin
+      fhold_q <= pwdata_i[28];
     end
   end
 
@@ -619,6 +629,7 @@ module als_csr (
   assign csr_trk_ki_o = loop_q[15:12];
   assign csr_trk_ki2_o = gear_q[4:0];
   assign csr_gear_len_o = gear_q[25:16];
+  assign csr_fhold_o = fhold_q;
   assign csr_acq_len_o = loop_q[25:16];
   assign csr_preeq_o = preeq_q;
   assign csr_lock_thr_o = lock_q[7:0];

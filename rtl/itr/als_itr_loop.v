@@ -11,6 +11,7 @@ module als_itr_loop (
     input wire [3:0] csr_trk_ki_i,
     input wire [4:0] csr_trk_ki2_i,
     input wire [9:0] csr_gear_len_i,
+    input wire       csr_fhold_i,
     input wire [9:0] csr_acq_len_i,
     input wire [7:0] csr_lock_thr_i,
     input wire [3:0] csr_lock_down_i,
@@ -63,6 +64,7 @@ module als_itr_loop (
   localparam integer COUNT_W = 6;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
   localparam integer EST_W = ALS_TONE_EST_W;
+  localparam integer LOCK_AGE = ALS_LOOP_DLY_ACQ - 2;
 
   // read age of the last intake seen on the port, plus three
   reg  [AGE_W-1:0] ahead_q;
@@ -99,8 +101,6 @@ module als_itr_loop (
   wire acq_mode = age_ahead >= ACQ_DLY && (acq_first || acq_restart || acq_left_q != {LEN_W{1'b0}});
   // a tracking error is dropped when any acquisition cycle lies between its cycle and the applying one
   wire trk_mode = frm_ted_vld_i && age_ahead >= TRK_DLY && mode_q == {MODE_DLY{1'b0}} && !acq_mode;
-  // errors of the tone hold are neither applied nor counted, but the gear count still restarts there
-  wire gear_clear = eq_xrd_i && acq_mode;
   wire acq_apply = eq_xrd_i && acq_mode && !itr_hold_s10_i;
   wire trk_apply = eq_xrd_i && trk_mode && !itr_hold_s10_i;
 
@@ -122,8 +122,32 @@ module als_itr_loop (
     end
   end
 
-  // gear count, restarted at a read start and in every acquisition cycle
+  // frequency hold
+  // An interval is seen here when its first acquisition error arrives, eight cycles after its start, so
+  // T2_LOCK of the start cycle is taken from a history of the lock flag. The history is cleared at a
+  // read start, so a late framing start of the read before never holds the frequency.
+  reg lock_q;
+  reg [LOCK_AGE-1:0] lock_hist_q;
+  reg freq_hold_q;
+  wire freq_hold = acq_restart ? csr_fhold_i && lock_hist_q[LOCK_AGE-1] : freq_hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_hist_q <= {LOCK_AGE{1'b0}};
+      freq_hold_q <= 1'b0;
+    end else if (read_start) begin
+      lock_hist_q <= {LOCK_AGE{1'b0}};
+      freq_hold_q <= 1'b0;
+    end else begin
+      lock_hist_q <= {lock_hist_q[LOCK_AGE-2:0], lock_q};
+      freq_hold_q <= freq_hold;
+    end
+  end
+
+  // gear count, restarted at a read start and by every acquisition error of an interval without the
+  // frequency hold, held by the tone or not
   reg [GEAR_W-1:0] gear_q;
+  wire gear_clear = eq_xrd_i && acq_mode && !freq_hold;
   wire gear_fast = gear_q < csr_gear_len_i;
 
   always @(posedge clk or negedge rst_n) begin
@@ -170,7 +194,7 @@ module als_itr_loop (
       intg_s1 <= {TERM_W{1'b0}};
     end else begin
       prop_s1 <= kick_apply ? kick_term : err_wide <<< kp;
-      intg_s1 <= intg_term;
+      intg_s1 <= acq_apply && freq_hold ? {TERM_W{1'b0}} : intg_term;
     end
   end
 
@@ -216,7 +240,6 @@ module als_itr_loop (
   reg                 trk_s1;
   reg                 trk_s2;
   reg [  COUNT_W-1:0] count_q;
-  reg                 lock_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -6,9 +6,10 @@ module als_itr_tb;
   localparam int LAT = 6;
   localparam int TED_LAT = 14;
   localparam int PRE_LAT = 13;
+  localparam int WORD_LAT = 0;
   localparam int PRE_END_GUARD = 8;
   localparam int unsigned LOCK_RESET = 32'h0C28_0330;
-  localparam int unsigned GEAR_RESET = 32'h03FF_0005;
+  localparam int unsigned GEAR_RESET = 32'h13FF_0005;
   localparam int unsigned TONE_RESET = 32'h0410_0805;
   localparam int ERROR_PRINT_LIMIT = 30;
   localparam real PI = 3.14159265358979;
@@ -63,6 +64,8 @@ module als_itr_tb;
     int          tone_random;
     int          want_kick;
     int          alone;
+    int unsigned gear;
+    int          want_fhold;
   } case_t;
 
   logic        clk;
@@ -78,6 +81,7 @@ module als_itr_tb;
   logic [ 3:0] trk_ki;
   logic [ 4:0] trk_ki2;
   logic [ 9:0] gear_len;
+  logic        fhold;
   logic [ 9:0] acq_len;
   logic [23:0] preeq;
   logic [ 7:0] lock_thr;
@@ -111,6 +115,7 @@ module als_itr_tb;
       .csr_trk_ki_i    (trk_ki),
       .csr_trk_ki2_i   (trk_ki2),
       .csr_gear_len_i  (gear_len),
+      .csr_fhold_i     (fhold),
       .csr_acq_len_i   (acq_len),
       .csr_preeq_i     (preeq),
       .csr_lock_thr_i  (lock_thr),
@@ -171,6 +176,7 @@ module als_itr_tb;
   int e_r1[][3];
   int e_r2[][3];
   int e_lock[];
+  int e_word[];
 
   int unsigned total_errors;
   int unsigned total_cycles;
@@ -250,6 +256,7 @@ module als_itr_tb;
     e_r1 = new[n];
     e_r2 = new[n];
     e_lock = new[n];
+    e_word = new[n];
 
     rng_state = longint'(tc.seed) * 64'd2654435761 + 64'd12345;
     bank = 0;
@@ -318,7 +325,7 @@ module als_itr_tb;
     model = als_mdl_itr_create();
     als_mdl_itr_config(model, tc.acq_kp, tc.acq_ki, tc.trk_kp, tc.trk_ki, tc.acq_len, tc.preeq,
                        tc.lock);
-    als_mdl_itr_gear(model, GEAR_RESET);
+    als_mdl_itr_gear(model, tc.gear);
     als_mdl_itr_tone(model, tc.tone);
     true_phase = 0.5;
     pulse_sign = -1;
@@ -366,6 +373,7 @@ module als_itr_tb;
                         wrap_sample(x2_1), err & 2047, vld, kind, bin, count, r1, r2, lock);
       if (c < n && s_pre[c] != 0) als_mdl_itr_pre2(model);
       if (c < n) e_lock[c] = lock;
+      if (c < n) e_word[c] = rd != 0 ? als_mdl_itr_word(model) : 0;
       if (rd != 0) begin
         int word = als_mdl_itr_word(model);
         int tau = als_mdl_itr_tau(model);
@@ -407,6 +415,7 @@ module als_itr_tb;
     int samples = 0;
     int reads = 0;
     int kicks = 0;
+    int fholds = 0;
     int last_checked;
 
     if (tc.tone_random != 0) tc.tone = tone_pick(tc.seed);
@@ -416,8 +425,9 @@ module als_itr_tb;
     acq_ki    = 4'(tc.acq_ki);
     trk_kp    = 4'(tc.trk_kp);
     trk_ki    = 4'(tc.trk_ki);
-    trk_ki2   = GEAR_RESET[4:0];
-    gear_len  = GEAR_RESET[25:16];
+    trk_ki2   = tc.gear[4:0];
+    gear_len  = tc.gear[25:16];
+    fhold     = tc.gear[28];
     acq_len   = 10'(tc.acq_len);
     preeq     = tc.preeq[23:0];
     lock_thr  = tc.lock[7:0];
@@ -505,6 +515,15 @@ module als_itr_tb;
         if (s_sor[c] != 0) reads++;
       end
 
+      // loop word of intake t, from the third cycle of a read on
+      c = t - WORD_LAT;
+      if (c >= 2 && c <= last_checked && s_rd[c] != 0 && s_sor[c] == 0 && s_sor[c-1] == 0 &&
+          s_rd[c-1] != 0) begin
+        if (int'(signed'(u_dut.w_s2)) != e_word[c])
+          fail($sformatf(
+               "%s c=%0d loop word %0d expected %0d", tc.name, c, signed'(u_dut.w_s2), e_word[c]));
+      end
+
       // intake t on the sample port, tracking error of intake t - 14
       c = t;
       if (c >= 0 && c < n) begin
@@ -530,6 +549,7 @@ module als_itr_tb;
       c = t - PRE_LAT;
       pre2 = c >= 0 && c < n && s_pre[c] != 0;
       if (u_dut.u_loop.kick_apply) kicks++;
+      if (u_dut.u_loop.acq_apply && u_dut.u_loop.freq_hold) fholds++;
       @(negedge clk);
     end
     rst_n = 1'b1;
@@ -538,6 +558,10 @@ module als_itr_tb;
     if (tc.want_slip1 != 0 && slip1 == 0) fail($sformatf("%s saw no track-1 slip", tc.name));
     if (tc.want_lock != 0 && locks == 0) fail($sformatf("%s never locked", tc.name));
     if (tc.want_kick != 0 && kicks == 0) fail($sformatf("%s made no tone kick", tc.name));
+    if (tc.want_fhold != 0 && fholds == 0)
+      fail($sformatf("%s applied no acquisition error with the frequency hold", tc.name));
+    if (tc.gear[28] == 1'b0 && fholds != 0)
+      fail($sformatf("%s held the frequency with FHOLD clear", tc.name));
     if (tc.want_clamp != 0 && word_clamped == 0)
       fail($sformatf("%s never drove the loop word to its limit", tc.name));
     total_cycles += n;
@@ -546,9 +570,9 @@ module als_itr_tb;
     total_slip1 += slip1;
     total_reads += reads;
     $display(
-        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d tone=%h kick_cycles=%0d word_peak=%0d word_clamped=%0d tau=%0.3f..%0.3f errors=%0d",
+        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d tone=%h gear=%h kick_cycles=%0d fhold_cycles=%0d word_peak=%0d word_clamped=%0d tau=%0.3f..%0.3f errors=%0d",
         total_errors == errors_before ? "PASS" : "FAIL", tc.name, n, reads, samples, slip2, slip1,
-        locks, tc.tone, kicks, word_peak, word_clamped, real'(tau_low) / 16777216.0,
+        locks, tc.tone, tc.gear, kicks, fholds, word_peak, word_clamped, real'(tau_low) / 16777216.0,
         real'(tau_high) / 16777216.0, total_errors - errors_before);
   endtask
 
@@ -586,6 +610,8 @@ module als_itr_tb;
     tc.tone_random = 1;
     tc.want_kick = 0;
     tc.alone = 0;
+    tc.gear = GEAR_RESET;
+    tc.want_fhold = 0;
     return tc;
   endfunction
 
@@ -703,6 +729,52 @@ module als_itr_tb;
       tc.read_min = 300;
       tc.read_max = 900;
       tc.want_lock = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // Intervals shorter than the acquisition delay, so that tracking errors of cycles before a start
+      // fall due inside it, with other GEAR values and the frequency hold on and off.
+      tc = base_case("gear_short_hold", seed + 20);
+      tc.ted = TED_CLOSED;
+      tc.ted_span = 256;
+      tc.offset = 1.0e-3;
+      tc.acq_len = 7;
+      tc.acq_kp = 6;
+      tc.acq_ki = 3;
+      tc.pre_per_mille = 30;
+      tc.vld_drop_per_mille = 30;
+      tc.lock = 32'h0805_0340;
+      tc.gear = 32'h1028_0003;
+      tc.want_lock = 1;
+      tc.want_fhold = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      tc = base_case("gear_short_open", seed + 21);
+      tc.ted = TED_CLOSED;
+      tc.ted_span = 256;
+      tc.offset = -1.0e-3;
+      tc.acq_len = 4;
+      tc.acq_kp = 6;
+      tc.acq_ki = 3;
+      tc.pre_per_mille = 30;
+      tc.vld_drop_per_mille = 30;
+      tc.lock = 32'h0805_0340;
+      tc.gear = 32'h0011_000C;
+      tc.want_lock = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // later intervals on a locked loop, with the tone estimate, slow gear from the first errors
+      tc = base_case("fhold_reacq", seed + 22);
+      tc.ted = TED_CLOSED;
+      tc.ted_span = 256;
+      tc.offset = 2.0e-3;
+      tc.acq_len = 75;
+      tc.acq_kp = 8;
+      tc.acq_ki = 2;
+      tc.pre_per_mille = 5;
+      tc.gear = 32'h1000_0006;
+      tc.tone_random = 0;
+      tc.want_lock = 1;
+      tc.want_fhold = 1;
       if (selected(tc, only)) run_case(tc);
 
       // lock count near both thresholds, with intervals holding it
