@@ -51,136 +51,136 @@ module als_top (
 
   `include "als_defs.vh"
 
-  wire                      rst_sync_n;
+  wire rst_sync_n;
 
   // configuration
-  wire                      csr_bank;
-  wire                      csr_lms_en;
-  wire                      csr_lms_kd;
-  wire [               3:0] csr_lms_mu;
-  wire [               6:0] csr_coef_addr;
-  wire                      csr_coef_wr;
-  wire [               9:0] csr_coef_wdata;
-  wire [               9:0] eq_coef_rdata;
-  wire [               3:0] csr_acq_kp;
-  wire [               3:0] csr_acq_ki;
-  wire [               3:0] csr_trk_kp;
-  wire [               3:0] csr_trk_ki;
-  wire [               4:0] csr_trk_ki2;
-  wire [               9:0] csr_gear_len;
-  wire                      csr_fhold;
-  wire [               9:0] csr_acq_len;
-  wire [              23:0] csr_preeq;
-  wire [               7:0] csr_lock_thr;
-  wire [               3:0] csr_lock_down;
-  wire [               5:0] csr_lock_on;
-  wire [               5:0] csr_lock_off;
-  wire                      csr_tone_en;
-  wire                      csr_tone_xacq;
-  wire [               5:0] csr_tone_thr;
-  wire [               4:0] csr_tone_len;
-  wire [               3:0] csr_tone_cross;
-  wire [               9:0] csr_pre_det;
-  wire [               9:0] csr_sync_win;
-  wire [               2:0] csr_sync_tol;
-  wire [              31:0] csr_sync1;
-  wire [              31:0] csr_sync2;
-  wire [              63:0] csr_tgt0;
-  wire [              63:0] csr_tgt1;
-  wire [               3:0] csr_bm_shift;
+  wire csr_bank;
+  wire csr_lms_en;
+  wire csr_lms_kd;
+  wire [3:0] csr_lms_mu;
+  wire [6:0] csr_coef_addr;
+  wire csr_coef_wr;
+  wire [9:0] csr_coef_wdata;
+  wire [9:0] eq_coef_rdata;
+  wire [3:0] csr_acq_kp;
+  wire [3:0] csr_acq_ki;
+  wire [3:0] csr_trk_kp;
+  wire [3:0] csr_trk_ki;
+  wire [4:0] csr_trk_ki2;
+  wire [9:0] csr_gear_len;
+  wire csr_fhold;
+  wire [9:0] csr_acq_len;
+  wire [23:0] csr_preeq;
+  wire [7:0] csr_lock_thr;
+  wire [3:0] csr_lock_down;
+  wire [5:0] csr_lock_on;
+  wire [5:0] csr_lock_off;
+  wire csr_tone_en;
+  wire csr_tone_xacq;
+  wire [5:0] csr_tone_thr;
+  wire [4:0] csr_tone_len;
+  wire [3:0] csr_tone_cross;
+  wire [9:0] csr_pre_det;
+  wire [9:0] csr_sync_win;
+  wire [2:0] csr_sync_tol;
+  wire [31:0] csr_sync1;
+  wire [31:0] csr_sync2;
+  wire [63:0] csr_tgt0;
+  wire [63:0] csr_tgt1;
+  wire [3:0] csr_bm_shift;
   wire [ALS_WARM_PEN_W-1:0] csr_warm_pen;
-  wire [               9:0] csr_latency;
-  wire [               7:0] csr_llr_scale;
+  wire [9:0] csr_latency;
+  wire [7:0] csr_llr_scale;
 
   // equalizer to timing loop
-  wire [              13:0] eq_x1;
-  wire [              13:0] eq_x2;
-  wire                      eq_xrd;
-  wire                      eq_xsor;
-  wire                      eq_xbank;
-  wire [               3:0] itr_kind;
-  wire [               7:0] itr_bin;
-  wire [              23:0] itr_r1;
-  wire [              23:0] itr_r2;
-  wire                      itr_rd;
-  wire                      itr_sor;
-  wire                      itr_bank;
-  wire                      itr_lock;
+  wire [13:0] eq_x1;
+  wire [13:0] eq_x2;
+  wire eq_xrd;
+  wire eq_xsor;
+  wire eq_xbank;
+  wire [3:0] itr_kind;
+  wire [7:0] itr_bin;
+  wire [23:0] itr_r1;
+  wire [23:0] itr_r2;
+  wire itr_rd;
+  wire itr_sor;
+  wire itr_bank;
+  wire itr_lock;
 
   // equalizer to framing
-  wire [              15:0] eq_y1;
-  wire [              23:0] eq_y2;
-  wire [               3:0] eq_kind;
-  wire [               7:0] eq_bin;
-  wire                      eq_rd;
-  wire                      eq_sor;
-  wire                      eq_bank;
-  wire [               1:0] frm_dec1;
-  wire                      frm_dec1_vld;
-  wire                      frm_lms_vld;
-  wire [               8:0] frm_lms_e1;
-  wire [               8:0] frm_lms_e2;
-  wire                      frm_lms_bank;
-  wire                      frm_ted_vld;
-  wire [              10:0] frm_ted;
-  wire                      frm_pre2;
+  wire [15:0] eq_y1;
+  wire [23:0] eq_y2;
+  wire [3:0] eq_kind;
+  wire [7:0] eq_bin;
+  wire eq_rd;
+  wire eq_sor;
+  wire eq_bank;
+  wire [1:0] frm_dec1;
+  wire frm_dec1_vld;
+  wire frm_lms_vld;
+  wire [8:0] frm_lms_e1;
+  wire [8:0] frm_lms_e2;
+  wire frm_lms_bank;
+  wire frm_ted_vld;
+  wire [10:0] frm_ted;
+  wire frm_pre2;
 
   // steps and llrs
-  wire [               1:0] frm_step_vld;
-  wire [    2*ALS_SR_W-1:0] frm_step;
-  wire [               1:0] det_vld;
+  wire [1:0] frm_step_vld;
+  wire [2*ALS_SR_W-1:0] frm_step;
+  wire [1:0] det_vld;
   wire [2*ALS_SR_CTL_W-1:0] det_rec;
-  wire [   2*ALS_LLR_W-1:0] det_llr1;
-  wire [   2*ALS_LLR_W-1:0] det_llr2;
-  wire                      det_busy;
+  wire [2*ALS_LLR_W-1:0] det_llr1;
+  wire [2*ALS_LLR_W-1:0] det_llr2;
+  wire det_busy;
 
   // noise predictor and pass 2
   // the alignment fifo's read strobe equals det_vld, which the predictor takes; a bound checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [               1:0] frm_al1_vld;
+  wire [1:0] frm_al1_vld;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ 2*ALS_SR_HI_W-1:0] frm_al1_y;
-  wire [               1:0] nnp_step_vld;
-  wire [    2*ALS_SR_W-1:0] nnp_step;
-  wire                      nnp_busy;
-  wire [               1:0] det2_vld;
+  wire [2*ALS_SR_HI_W-1:0] frm_al1_y;
+  wire [1:0] nnp_step_vld;
+  wire [2*ALS_SR_W-1:0] nnp_step;
+  wire nnp_busy;
+  wire [1:0] det2_vld;
   wire [2*ALS_SR_CTL_W-1:0] det2_rec;
-  wire [   2*ALS_LLR_W-1:0] det2_llr1;
-  wire [   2*ALS_LLR_W-1:0] det2_llr2;
-  wire                      det2_busy;
+  wire [2*ALS_LLR_W-1:0] det2_llr1;
+  wire [2*ALS_LLR_W-1:0] det2_llr2;
+  wire det2_busy;
 
   // status and events
-  wire [               1:0] eq_sat1;
-  wire [               1:0] eq_sat2;
-  wire                      eq_gap;
-  wire [               1:0] frm_fs1;
-  wire [               1:0] frm_fs2;
-  wire                      frm_busy;
-  wire                      frm_miss1;
-  wire                      frm_miss2;
-  wire                      frm_trunc1;
-  wire                      frm_trunc2;
-  wire                      frm_overrun;
-  wire                      frm_under1;
-  wire                      frm_under2;
-  wire                      frm_lockloss;
-  wire                      out_late1;
-  wire                      out_late2;
-  wire                      out_drop1;
-  wire                      out_drop2;
-  wire                      out_enddrop1;
-  wire                      out_enddrop2;
-  wire                      out_busy;
+  wire [1:0] eq_sat1;
+  wire [1:0] eq_sat2;
+  wire eq_gap;
+  wire [1:0] frm_fs1;
+  wire [1:0] frm_fs2;
+  wire frm_busy;
+  wire frm_miss1;
+  wire frm_miss2;
+  wire frm_trunc1;
+  wire frm_trunc2;
+  wire frm_overrun;
+  wire frm_under1;
+  wire frm_under2;
+  wire frm_lockloss;
+  wire out_late1;
+  wire out_late2;
+  wire out_drop1;
+  wire out_drop2;
+  wire out_enddrop1;
+  wire out_enddrop2;
+  wire out_busy;
 
   // perceptron parameters
-  wire [  8*ALS_NN_NUM-1:0] csr_nn0;
-  wire [  8*ALS_NN_NUM-1:0] csr_nn1;
+  wire [8*ALS_NN_NUM-1:0] csr_nn0;
+  wire [8*ALS_NN_NUM-1:0] csr_nn1;
   wire [ALS_NN_SHIFT_W-1:0] csr_nns0;
   wire [ALS_NN_SHIFT_W-1:0] csr_nns1;
 
   // pprot_i is accepted and ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [               2:0] prot_unused = pprot_i;
+  wire [2:0] prot_unused = pprot_i;
   /* verilator lint_on UNUSEDSIGNAL */
 
   als_rst_sync u_rst_sync (
