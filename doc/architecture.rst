@@ -439,8 +439,10 @@ the gain set of its mode, and the other error of the cycle is discarded:
 .. code-block:: text
 
    P(m)     = ea(m) << ACQ_KP + et(m) << TRK_KP
-   I(m + 1) = clamp(I(m) + ea(m) << (ACQ_KI + 8) + et(m) << KT(m), -I_MAX, I_MAX)    I_MAX = 2^23 - 256
+   I(m + 1) = clamp(I(m) + F(m) + et(m) << KT(m), -I_MAX, I_MAX)                     I_MAX = 2^23 - 256
    w(m)     = clamp((I(m) >>> 8) + P(m), -W_MAX, W_MAX)                              W_MAX = 2^22 - 1
+   F(m)     = ea(m) << (ACQ_KI + 8)   in an interval that acquires the frequency
+              0                       in an interval with the frequency hold (kick cycles below)
    KT(m)    = TRK_KI + 8   while the gear count is below GEAR_LEN (fast gear)
               TRK_KI2      otherwise (slow gear)
 
@@ -450,13 +452,17 @@ error, and ``w`` takes ``I >>> 8``, rounded toward minus infinity. Figures of ``
 as ``I / 256``, in units of 2^-24 bit per bit. The fast gear gives the integral gain that TRK_KI gave before
 the fraction bits were added.
 
-The gear count is cleared at the first cycle of a read and in every cycle that applies an acquisition error.
-A tracking error applied while the count is below GEAR_LEN takes the fast gear and adds one to the count,
-and later tracking errors take the slow gear. So the first GEAR_LEN tracking errors after a read start or
-after an acquisition interval pull the loop in, and the data field is tracked with the slower integral gain,
-which averages the noise of the tracking error over more bits. With ACQ_LEN of 10 or more the count restarts
-exactly at the end of every interval, because no tracking error is applied from ``e`` to ``e + 15``. TRK_KI2
-and GEAR_LEN take every value. The integral term reaches 2^41 in magnitude at TRK_KI2 = 31 and is
+The gear count is cleared at the first cycle of a read and in every cycle in which an acquisition error of
+an interval without the frequency hold falls due, whether the tone hold applies it or not. A tracking
+error applied while the count is below GEAR_LEN takes the fast gear and adds one to the count, and later
+tracking errors take the slow gear. So the first GEAR_LEN tracking errors after a read start or after an
+interval that acquires the frequency pull the loop in, and the data field is tracked with the slower
+integral gain, which averages the noise of the tracking error over more bits. With ACQ_LEN of 10 or more
+the count restarts exactly at the end of such an interval, because no tracking error is applied from ``e``
+to ``e + 15``. In an interval shorter than 10 cycles the tracking errors of cycles before its start fall
+due in cycles ``e`` to ``s + 9``. They are applied in the gear of the count as it stands and counted, and
+the acquisition errors from ``s + 10`` on clear the count again. An interval with the frequency hold leaves
+the count alone, so a loop in the slow gear stays there. TRK_KI2 and GEAR_LEN take every value. The integral term reaches 2^41 in magnitude at TRK_KI2 = 31 and is
 saturated to 26 bits before the sum, which does not change the clamped result, because a term of 2^25 or
 more carries ``I`` past the opposite limit from anywhere in its range.
 
@@ -521,6 +527,23 @@ together with the first six acquisition errors of the interval, and are dropped.
 cycles ``e + 10`` to ``e + 15``, with ``e`` the first tracking cycle, apply no error, also after an interval
 shorter than six cycles. Tracking errors of acquisition cycles are never applied, so the lock count and the
 gear count count only tracking errors applied outside ``s + 10`` to ``e + 15``.
+
+With FHOLD of the GEAR register set, an interval that starts while T2_LOCK is set holds the frequency.
+Its acquisition errors are applied with ACQ_KP alone (``F = 0``), so they pull the phase and leave ``I``,
+and they do not clear the gear count. A locked loop took ``I`` from the tracked data field before, which
+estimates the frequency far better than an interval of ACQ_LEN cycles. Without the hold, the interval of a
+later preamble left ``I`` 1,163 units RMS off with the default noise, against 29 at the end of the data
+field before it (section Data without timing information). An interval that starts with T2_LOCK clear
+acquires the frequency as above, and FHOLD 0 makes every interval do so.
+
+The choice is made per start ``s``, from T2_LOCK after the tracking errors applied up to cycle ``s - 1``,
+and every acquisition error follows the choice of the latest start at or before its own intake cycle, so
+a restart chooses again. The loop learns of a later start only when the start's first acquisition error
+falls due in ``s + 10``, and it keeps the last eight values of T2_LOCK for the choice. The interval of a
+read start always acquires the frequency, and so does a start that reaches the loop after the next read
+has begun. After a loss T2_LOCK can rise again before the next preamble, and that interval then holds the
+frequency as well. The slow gear has left ``I`` near its value before the loss, and the kick and ACQ_KP
+pull in the phase.
 
 An interval is counted in intake cycles. A slip neither ends nor stretches it, and the acquisition error
 runs on across the slip and across the interval's bounds, because each error source keeps its history over
@@ -588,10 +611,22 @@ never cuts the kick, and over the four track-1 bits of the two cycles ``tau`` mo
 of 0 or 1 kicks every block that passes the level test, and THR above 37 never kicks. A block whose level
 is below 2048 (no preamble, or constant reader samples) makes no kick.
 
+In an interval with the frequency hold the kick also corrects ``I``. Each of the two kick cycles adds
+``F = (-7 e) << 7``, so ``I`` moves by ``-7 e`` units of 2^-24 bit per bit, which spreads the kick's phase
+over 2^24 / 448 = 37,449 bits. A locked loop whose phase is found ``e/64`` bit off at a preamble has
+coasted, for example through an all-transition data field, and its phase error is its frequency error
+times the length of the coast. The correction assumes a coast of about one sector (37,408 bits from
+preamble to preamble), so it corrects a whole coasting data field and corrects a shorter coast in part.
+After a tracked data field the estimate is below THR and there is no kick. The estimate takes steps of 4
+and 6, so the correction is exact to within 21 units. A coast that ends more than half a bit off folds to
+an estimate of the other sign, and the correction then has the wrong sign as well, but such a field has
+already lost bits.
+
 The errors of intake cycles ``s`` to ``b + 14`` are held: the loop applies no error of either kind in
 cycles ``s + 10`` to ``b + 24``, where they fall due, and counts none, so ``P`` is zero, ``I`` and the lock
-count keep their values, and the loop coasts on ``I``. The gear count restarts at the interval's end as
-usual, also when ``ACQ_LEN = LEN + 14`` leaves no acquisition error to apply after the hold. The tracking errors due in
+count keep their values, and the loop coasts on ``I``. The held acquisition errors clear the gear count as
+in every interval that acquires the frequency, also when ``ACQ_LEN = LEN + 14`` leaves none to apply after
+the hold. The tracking errors due in
 those cycles are dropped as in every interval. The errors of cycles before ``s`` fall due in cycles ``s``
 to ``s + 9`` and are applied or held by their own cycles, so the loop can still move while the first ten
 cycles of the block are sampled. The interval then runs on with the acquisition error until its

@@ -92,8 +92,8 @@
   (((p0) & 0xFFu) | (((p1) & 0xFFu) << 8) | (((p2) & 0xFFu) << 16))
 #define ALS_LOCK_VALUE(thr, down, on, off) \
   (((thr) & 0xFFu) | (((down) & 0xFu) << 8) | (((on) & 0x3Fu) << 16) | (((off) & 0x3Fu) << 24))
-#define ALS_GEAR_FHOLD (1u << 28)
-#define ALS_GEAR_VALUE(trk_ki2, gear_len) (((trk_ki2) & 0x1Fu) | (((gear_len) & 0x3FFu) << 16))
+#define ALS_GEAR_VALUE(trk_ki2, gear_len, fhold) \
+  (((trk_ki2) & 0x1Fu) | (((gear_len) & 0x3FFu) << 16) | (((fhold) & 0x1u) << 28))
 #define ALS_TONE_EN (1u << 0)
 #define ALS_TONE_XACQ (1u << 2)
 #define ALS_TONE_VALUE(en, xacq, thr, len, cross)                                     \
