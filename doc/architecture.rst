@@ -679,52 +679,69 @@ when the run began, and slips follow that frequency. The phase error grows by th
 error every bit. A data field of 36,864 bits of 1010 stays within 1/4 bit of the true phase only when
 ``I`` is within 6.8x10^-6 bit per bit (114 units) of the offset as the run begins.
 
-The slow gear brings ``I`` near that bound within a data field of random data, but not by the start of a
-data field. The start comes about 190 tracking errors after the acquisition interval of its preamble, all in
-the fast gear, which has not settled by then. A slow gear that starts earlier holds an unsettled ``I`` and
-makes the preamble-end error larger, and with GEAR_LEN 64 or 128 the first preamble of a read was not locked
-within 400 bits. The fast gear must also outlast the pull-back after a later preamble, whose acquisition
-interval can leave ``I`` some 4,000 units off. With GEAR_LEN 512 and TRK_KI2 5 the data field of
-``long_runs_t2`` that follows such a preamble drifted 1.46 bit, against 0.19 bit with one gear and with
-GEAR_LEN 1023. The bit-exact model with the default LOOP and GEAR registers gives the following integrator
-errors (``make loop-freq``), with TONE at 0x04100800 (no tone estimate, no XACQ) and at its reset value,
-with the default noise on the three-sector reads of ``make lock`` and at zero noise on the reads of
-``all_transition``, ``long_runs_t1`` and ``long_runs_t2`` at +2x10^-4.
+The slow gear brings ``I`` near that bound within a data field of random data, but not by the start of the
+first data field of a read. That start comes about 190 tracking errors after the acquisition interval of
+the read start, all in the fast gear, which has not settled by then. A slow gear that starts earlier holds
+an unsettled ``I`` and makes the preamble-end error larger, and with GEAR_LEN 64 or 128 the first preamble
+of a read was not locked within 400 bits. The tracking errors of the preamble's end and the sync mark are
+applied 16 cycles late, still in the fast gear, so a 1010 field coasts on the value of ``I`` some 64 bits
+into the field rather than on its value at the first bit.
+
+Later preambles are taken on a locked loop, so their intervals hold the frequency (section Acquisition
+intervals). After a tracked data field ``I`` then keeps the slow gear's value into the next field. After a
+field that coasted, the phase error that the coast gathered comes back as a tone estimate, and the kick
+corrects ``I`` by the frequency error of one sector's coast. Without the hold, the acquisition interval of
+a later preamble left ``I`` some 900 units off on a loop that had coasted through a 1010 field, and the
+fast gear it restarted had not pulled it back by the data field. GEAR_LEN of 1023 was chosen to pull back
+that excursion. With the hold only the first preamble of a read and an interval after a loss take the fast
+gear. The first 1010 field coasts on the same value with GEAR_LEN 511 and 1023, so GEAR_LEN stays at 1023.
+
+The bit-exact model with the default LOOP register gives the following integrator errors (``make
+loop-freq``), with the default noise on the three-sector reads of ``make lock`` and at zero noise on the
+reads of ``all_transition``, ``long_runs_t1`` and ``long_runs_t2`` at +2x10^-4. TONE is at its reset value
+in the first two columns and at 0x04100800 (no tone estimate, no XACQ) in the last.
 
 .. list-table::
    :header-rows: 1
 
    * - where
      - reads
-     - TRK_KI2 10 (one gear)
-     - TRK_KI2 5, GEAR_LEN 1023
-     - the same, TONE reset
+     - GEAR 0x03FF0005 (FHOLD 0)
+     - GEAR reset (FHOLD 1)
+     - GEAR reset, TONE 0x04100800
    * - first preamble end
      - default noise, 24 reads
-     - 4,208 RMS, 7,167 worst
-     - 4,208 RMS, 7,167 worst
      - 2,114 RMS, 3,624 worst
+     - 2,114 RMS, 3,624 worst
+     - TONEOFF_FIRST
    * - later preamble ends
      - default noise, 48 sectors
-     - 3,371 RMS, 6,419 worst
-     - 3,399 RMS, 6,510 worst
      - 1,163 RMS, 2,654 worst
+     - 64 RMS, 189 worst
+     - TONEOFF_LATER
    * - data field ends
      - default noise, 72 sectors
-     - 943 RMS, 2,283 worst
      - 29 RMS, 75 worst
-     - 29 RMS, 75 worst
-   * - 1010 data field starts
+     - 30 RMS, 75 worst
+     - TONEOFF_ENDS
+   * - 1010 data field, first bit
      - zero noise, 6 fields
-     - -1,343 to -3,723
-     - -1,343 to -3,632
      - +81 to +565
+     - +28 to +81
+     - TONEOFF_START
+   * - 1010 data field, bit 64
+     - zero noise, 6 fields
+     - +209 to +409
+     - +23 to +221
+     - TONEOFF_COAST
 
-Without the tone estimate the loop misses the bound at the start of a 1010 data field by a factor of 12 to
-33. At the TONE reset value it is within the bound at the first sector's field (81 units) and misses it by
-up to a factor of 5 at the second (489 to 565 units). At
-the end of a data field it is within the bound on all 72 sectors, so a 1010 run that begins late in a long
-data field can coast through 36,864 bits.
+With the hold the error at the end of a later preamble is close to that at the end of a data field. The
+first field of every read coasts on +209 to +221 units and misses the bound by a factor of 2, with or
+without the hold. The second field of the 1010 reads coasts on +23 to +35 units with the hold and the kick,
+within the bound, and on +332 to +409 units without the hold. Without the tone estimate there is no kick,
+and the hold keeps the first field's value into the second field. At the end of a data field ``I`` is
+within the bound on all 72 sectors, so a 1010 run that begins late in a long data field can coast through
+36,864 bits.
 
 A long run lets the phase error of the coasting loop grow past half a bit, after which the decisions follow the shifted copy of the pattern. The
 acquisition interval of the next preamble pulls the loop in again. A run also leaves the lock count

@@ -12,8 +12,8 @@ way, which gave the D rows: D1 and D2 for the known-data count, D3 and D4 for th
 output, D5 to D7 for reacquisition and the lock count (K1, K2), and D8 to D10 for the cross-track
 part of the track-2 early decisions (X1), whose lock runs gave X2 and X3, W1 and W2 for the
 warm-ups that start from the early decisions, G1 for the slip guard of the timing loop, I1 to I3
-for the integrator with fraction bits and two tracking gears, and T1 to T11 for the preamble tone
-estimate. Each row gives the failing case, its
+for the integrator with fraction bits and two tracking gears, T1 to T11 for the preamble tone
+estimate, and H1 to H5 for the frequency hold of an interval on a locked loop. Each row gives the failing case, its
 severity, the fix now in the architecture manual, and the test or run that covers it. A test named here as
 planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
@@ -561,11 +561,10 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        acquisition errors and tracking errors of cycles before it fell due in the same cycles.
      - minor
      - A cycle that applies an acquisition error drops any tracking error due in it, and only applied
-       tracking errors count toward GEAR_LEN and the lock count. The RTL clears the gear count in every
-       acquisition cycle and the model restarts it at an interval's end. The two differ only where
-       tracking errors of cycles before an interval shorter than 10 cycles fall due inside it
-       (listed in the README).
-     - ``make test-itr`` (ACQ_LEN 10 and above only)
+       tracking errors count toward GEAR_LEN and the lock count. The gear count rule of RTL and model
+       differed for intervals shorter than 10 cycles until row H3 gave them one rule.
+     - ``make test-itr`` (``short_reads``, ``reacq_restart``, ``gear_short_hold`` and
+       ``gear_short_open`` with ACQ_LEN 4 to 9, loop word per cycle against the model)
    * - T1
      - A tone block of LEN 0 was still formed, and its empty sums gave the largest estimate, so every
        interval kicked a locked loop by 37/64 bit. Constant reader samples gave the same.
@@ -630,3 +629,58 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - minor
      - ``w = clamp((I >>> 8) + P + Kq)``, ``Kq = (-e) << 16``, and ``e`` takes 16 odd values up to 37.
      - ``make test-model`` (angle against a separate implementation on 200,000 vectors)
+   * - H1
+     - Zero noise at +2x10^-4 (``all_transition``, ``long_runs_t1``). The 81 units at the first 1010 field
+       were read at its first bit, but the tracking errors of the preamble's end and the sync mark are
+       applied 16 cycles later, in the fast gear, so the field coasts on +209 to +221 units against the
+       bound of 114. The hold alone keeps that value into the second field (+230 and +240 units), whose
+       phase passes half a bit, and 512 and 576 pass-1 track-2 bits stay wrong.
+     - major
+     - ``make loop-freq`` also reads ``I`` at bit 64 of each 1010 field. A kick on an interval with the
+       frequency hold also moves ``I`` by ``-7 e`` units, the frequency error of a coast of one sector
+       whose phase ends ``e/64`` bit off. The second fields then coast on +23 to +35 units, and pass 1 of
+       the model gets every track-2 bit of both reads right. The first field of a read is still left at
+       +209 to +221 units, because the fast gear follows the biased tracking errors of the preamble's end
+       (open, README).
+     - ``make loop-freq`` (fails on the first fields), ``make twin-alltrans``, ``all_transition`` and
+       ``long_runs_t1`` top-level tests
+   * - H2
+     - T2_LOCK of the start cycle cannot be read when the loop learns of a later start, and T2_LOCK can
+       change in ``s`` to ``s + 9`` from tracking errors of cycles before ``s``. At a read start the
+       lock register still holds the previous read's value.
+     - major
+     - The choice is made from T2_LOCK after the tracking errors applied up to ``s - 1``. The loop keeps
+       the last eight values of T2_LOCK, because it learns of the start in ``s + 8`` of its own stage
+       count, and clears them at a read start, so the interval of a read start and a start reported late
+       from the read before always acquire the frequency.
+     - ``a_fhold_choice`` and ``a_fhold_read_start`` in the timing-loop checker; ``make test-itr``
+       (``reacq_restart``, ``lock_rule``, ``fhold_reacq``, ``gear_short_hold``, loop word per cycle against
+       the model)
+   * - H3
+     - A restart inside an interval can change the choice, and the proposal left open which choice the
+       acquisition errors of the first start take and how the gear count moves, where the RTL's rule
+       (cleared in every acquisition cycle) and the model's (restarted at an interval's end) differed.
+     - major
+     - Every acquisition error follows the choice of the latest start at or before its own intake cycle.
+       The gear count is cleared at a read start and in every cycle in which an acquisition error of an
+       interval without the hold falls due, in the manual, the model and the RTL.
+     - ``make test-itr`` (``reacq_restart``, ``gear_short_hold`` and ``gear_short_open``, ACQ_LEN 4 to 9,
+       other GEAR values, FHOLD 1 and 0), ``make test-model`` (gear rule against a separate
+       implementation with the hold)
+   * - H4
+     - FHOLD at GEAR[28] with reset 1 is cleared by every existing writer of GEAR: the register header's
+       helper, the timing-loop testbench, the model's write mask and ``run_twin``.
+     - major
+     - The helper takes FHOLD, the model mask is 0x13FF001F, and the testbench, ``run_twin`` and the
+       register table take the reset value 0x13FF0005. ``config_values`` writes 0x012C0008 and so runs
+       the top level with the hold off.
+     - ``regs`` and ``config_values`` top-level tests, ``make test-model`` (GEAR reset and write mask),
+       ``make test-itr`` with both values of FHOLD
+   * - H5
+     - After a loss T2_LOCK can rise again before the next preamble, so that interval holds the
+       frequency instead of acquiring it.
+     - none
+     - Stated in the manual. The slow gear leaves ``I`` near its value before the loss, and ACQ_KP and
+       the kick pull in the phase.
+     - ``lock_loss_pos``, ``lock_loss_neg``, ``reacq_pos``, ``reacq_neg``, ``make loop-lock``,
+       ``make loop-hangup``

@@ -262,7 +262,8 @@ write one to set.
      - RW
      - see fields
      - [4:0] TRK_KI2, the slow-gear integral shift in units of 2^-32 bit per bit, [25:16] GEAR_LEN, the
-       tracking errors of the fast gear
+       tracking errors of the fast gear, [28] FHOLD, the frequency hold of an acquisition interval that
+       starts while T2_LOCK is set
    * - 0x0038
      - TONE
      - RW
@@ -317,11 +318,16 @@ and TRK_KI up to 10. Larger gains are accepted and run, and the slips keep their
 track-1 bits with every gain, but lock time, phase error and BER are specified only for the usable gains. The configuration registers must not change during a read or while its
 steps drain. Address bits 1:0 are ignored. Perceptron weights and biases read back sign-extended.
 
-GEAR resets to 0x03FF0005 (TRK_KI2 5, GEAR_LEN 1023), because this slow gear cuts the integrator error at
+GEAR resets to 0x13FF0005 (TRK_KI2 5, GEAR_LEN 1023, FHOLD 1). This slow gear cuts the integrator error at
 the end of a data field from 943 to 29 units RMS (``make loop-freq``) and the steady RMS phase error of
-``make loop-lock`` from 0.0314 to 0.0270 bit with the tone estimate off, while the longest fast gear lets
-the loop pull back the integrator error that the acquisition interval of a later preamble leaves. TRK_KI2
-equal to TRK_KI + 8 gives a single gear, and every value of both fields is accepted.
+``make loop-lock`` from 0.0314 to 0.0270 bit with the tone estimate off. FHOLD is set because an
+acquisition interval on a locked loop then keeps the frequency that the data field before it measured,
+which cuts the integrator error at the end of a later preamble from 1,163 to 64 units RMS, and lets the
+kick correct the frequency of a loop that coasted through an all-transition field (architecture manual,
+section Acquisition intervals). With the hold only the first preamble of a read and intervals after a loss
+use the fast gear, and GEAR_LEN stays at 1023 for the first preamble (section Data without timing
+information). TRK_KI2 equal to TRK_KI + 8 gives a single gear, FHOLD 0 gives every interval the
+acquisition of the frequency, and every value of the three fields is accepted.
 
 TONE resets to 0x04100805 (EN 1, XACQ 1, THR 8, LEN 16, CROSS 4), so the preamble tone estimate of the
 architecture manual (section Preamble tone estimate) is on from reset. CROSS is the crosstalk of track 1 into reader 2 relative to the track-1 signal in
