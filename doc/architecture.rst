@@ -694,7 +694,8 @@ corrects ``I`` by the frequency error of one sector's coast. Without the hold, t
 a later preamble left ``I`` some 900 units off on a loop that had coasted through a 1010 field, and the
 fast gear it restarted had not pulled it back by the data field. GEAR_LEN of 1023 was chosen to pull back
 that excursion. With the hold only the first preamble of a read and an interval after a loss take the fast
-gear. The first 1010 field coasts on the same value with GEAR_LEN 511 and 1023, so GEAR_LEN stays at 1023.
+gear. With GEAR_LEN 511 the first 1010 field coasts on the same value and the data field ends are
+slightly worse (32 units RMS and 81 worst, against 30 and 75), so GEAR_LEN stays at 1023.
 
 The bit-exact model with the default LOOP register gives the following integrator errors (``make
 loop-freq``), with the default noise on the three-sector reads of ``make lock`` and at zero noise on the
@@ -713,33 +714,34 @@ in the first two columns and at 0x04100800 (no tone estimate, no XACQ) in the la
      - default noise, 24 reads
      - 2,114 RMS, 3,624 worst
      - 2,114 RMS, 3,624 worst
-     - TONEOFF_FIRST
+     - 4,208 RMS, 7,167 worst
    * - later preamble ends
      - default noise, 48 sectors
      - 1,163 RMS, 2,654 worst
      - 64 RMS, 189 worst
-     - TONEOFF_LATER
+     - 220 RMS, 455 worst
    * - data field ends
      - default noise, 72 sectors
      - 29 RMS, 75 worst
      - 30 RMS, 75 worst
-     - TONEOFF_ENDS
+     - 30 RMS, 75 worst
    * - 1010 data field, first bit
      - zero noise, 6 fields
      - +81 to +565
      - +28 to +81
-     - TONEOFF_START
+     - -271 to -1,343
    * - 1010 data field, bit 64
      - zero noise, 6 fields
      - +209 to +409
      - +23 to +221
-     - TONEOFF_COAST
+     - -276 to -1,271
 
 With the hold the error at the end of a later preamble is close to that at the end of a data field. The
 first field of every read coasts on +209 to +221 units and misses the bound by a factor of 2, with or
 without the hold. The second field of the 1010 reads coasts on +23 to +35 units with the hold and the kick,
-within the bound, and on +332 to +409 units without the hold. Without the tone estimate there is no kick,
-and the hold keeps the first field's value into the second field. At the end of a data field ``I`` is
+within the bound, and on +332 to +409 units without the hold. Without the tone estimate the first
+preamble leaves ``I`` twice as far off, there is no kick, and the hold keeps the first field's value into
+the second field. At the end of a data field ``I`` is
 within the bound on all 72 sectors, so a 1010 run that begins late in a long data field can coast through
 36,864 bits.
 
