@@ -31,7 +31,7 @@ header `sw/als_regs.h`.
 | unit | contents |
 |---|---|
 | als_eq | intake with saturation counts, four 12-tap FIRs with 10-bit coefficients in two banks, LMS every fourth cycle with a delay of 16 cycles and two main taps of F11 and F22 held, track-1 Mueller-Muller timing error |
-| als_itr | cubic Farrow interpolators on both readers, one to three track-2 samples per cycle, second-order loop with acquisition (delay 10) and tracking (delay 16) gain sets, an acquisition interval on every track-2 preamble, a preamble tone estimate that kicks the phase at the start of each interval and a crosstalk-free acquisition error (TONE), integrator with 8 fraction bits held within 2^-9 bit per bit and a fast and a slow tracking gear (GEAR), 16 phase bins, slips with wrap hysteresis and a 64-bit guard after every slip, lock count with lock and loss thresholds |
+| als_itr | cubic Farrow interpolators on both readers, one to three track-2 samples per cycle, second-order loop with acquisition (delay 10) and tracking (delay 16) gain sets, an acquisition interval on every track-2 preamble, a preamble tone estimate that kicks the phase at the start of each interval and a crosstalk-free acquisition error (TONE), integrator with 8 fraction bits held within 2^-9 bit per bit and a fast and a slow tracking gear, a frequency hold for intervals on a locked loop whose kick also corrects the integrator (GEAR), 16 phase bins, slips with wrap hysteresis and a 64-bit guard after every slip, lock count with lock and loss thresholds |
 | als_frm | one-tap DFE decisions, with the cross-track part estimated from the track-1 decisions removed before the track-2 slicer and in the track-2 timing error, preamble and sync-mark detection per track, step former that pairs each step with the loop decision of its own bit and a track-2 sample queue and gives each step the early decisions of its bits, 512-record step FIFO, closing and padding steps, known-data intake with a per-sector discard count, LMS errors, track-2 timing error, first alignment FIFO |
 | als_det | windowed 16-state max-log-MAP with two engines, 64-step windows and 32-step warm-ups that start from the early decisions (WARM_PEN), slip steps with two branches per state, 12-bit modulo metrics with a carry-save ACS, 186 cycles from step in to LLR out; instantiated as pass 1 and pass 2 |
 | als_nnp | 20-8-8-8-8-2 perceptron in two fully unrolled lanes (736 multipliers), 8-bit weights and activations, 21-bit accumulators, 32-segment piecewise-linear tanh from a generated table, bank chosen per step, 21 cycles deep |
@@ -92,12 +92,12 @@ bits with the written ones.
 | a read past the limit | 28 full sectors in one read at +5x10^-4, then one sector: late track-1 beats, the step FIFO overruns in the 27th sector of both tracks, which ends truncated with tlast on the last bit of the overrunning cycle, the rest of the read is dropped and the next read is delivered whole; every beat, tlast, departure cycle, pass-1 step and sticky bit equals the model's, which times each pass by the window start rule of the architecture manual ; one read holding 338 track-2 slips, one past the limit at its issue parity: the first late track-1 beat comes after the 338th slip, 372 late beats, every departure equal to the model's | `make test-slip` (`read_past_limit`, `read_late`, `read_over_budget`) |
 | a read at exactly the read-length limit | one read of full sectors and a shorter last one holding exactly 320 track-2 slips at +5x10^-4, then one sector after a 210-cycle gap: 666,747 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, no late or overrun bit, largest LLR latency 590 and 600; the same with exactly 320 track-1 slips at -5x10^-4 and a 50-cycle gap: 667,387 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, largest LLR latency 590 and 590 | `make test-slip` (`read_at_limit`, `read_at_limit_neg`) |
 | track-2 lock, 45 first-sector reads with default noise (24 from random phases on 12 seeds at each of +5x10^-4 and -5x10^-4, 21 from set start errors of 0 to 0.875 bit, exactly 0.5 among them) and nine three-sector reads (seeds 61, 77 and 79 among them) | worst lock time 262 bits against 400, worst steady RMS phase error 0.0260 bit against 0.04, later sectors locked from their first preamble bit, no fall of T2_LOCK after its first rise in any of the 54 reads | `make lock` |
-| lock from phase errors near half a bit, bit-exact model | read starts and track-2 phase steps at bit 16 of a second preamble, errors 0.375 to 0.625 bit, 32 seeds each at +5x10^-4 and -5x10^-4 (640 reads): no read over 400 bits, worst lock 209 bits, worst steady RMS 0.0343 bit; without the tone estimate 6 of the 640 took more than 400 bits (worst 608) | `make loop-hangup` |
+| lock from phase errors near half a bit, bit-exact model | read starts and track-2 phase steps at bit 16 of a second preamble, errors 0.375 to 0.625 bit, 32 seeds each at +5x10^-4 and -5x10^-4 (640 reads): no read over 400 bits, worst lock 206 bits, worst steady RMS 0.0327 bit (209 bits and 0.0343 bit without the frequency hold); without the tone estimate and the hold 6 of the 640 took more than 400 bits (worst 608) | `make loop-hangup` |
 | reacquisition | three full sectors at zero noise, track 2 delayed by half a bit from bit 16 of the third preamble: the third sector within 0.1 bit of the true phase from preamble bit 77 at +5x10^-4 and at -5x10^-4 (243 and 223 before the tone estimate), 0 bit errors | `make test-top` (`reacq_pos`, `reacq_neg`) |
 | lock loss | a half-bit track-2 step at bit 300 of the second preamble with default noise: T2_LOCK falls 86 and 85 bits after the step at +5x10^-4 and -5x10^-4, LOCKLOSS set at the next mark | `make test-top` (`lock_loss_pos`, `lock_loss_neg`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
-| long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: with the runs on track 1 (`long_runs_t2`) every bit of both tracks is right in both passes and every port LLR has the sign of its pass-2 LLR; with the 1010 on track 2 (`long_runs_t1`) 4,030 and 6,323 track-2 bits are wrong in pass 1 and 2 (known issues); the bit-exact model with the warm-ups from the early decisions loses no bit where the loop's phase error is below half a bit | `make test-top` (`long_runs_t1`, `long_runs_t2`), `make twin-alltrans` |
-| loop integrator, the `make lock` seeds in three-sector reads and the zero-noise reads of `all_transition`, `long_runs_t1` and `long_runs_t2` | error against the offset: first preamble ends RMS 1.26x10^-4, worst 2.16x10^-4; later preamble ends RMS 6.9x10^-5, worst 1.58x10^-4; data field ends RMS 1.7x10^-6, worst 4.5x10^-6 bit per bit; at zero noise the first data field starts 81 units (2^-24 bit per bit) off and the second 489 to 565, against the 114 units (6.8x10^-6) that a 1010 data field needs to coast | `make loop-freq` (fails on the second data fields) |
+| long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: with the runs on track 1 (`long_runs_t2`) every bit of both tracks is right in both passes and every port LLR has the sign of its pass-2 LLR; with the 1010 on track 2 (`long_runs_t1`) every track-2 bit is right in pass 1 and 30 are wrong in pass 2 (4,030 and 6,323 without the frequency hold, known issues); the bit-exact model with the warm-ups from the early decisions loses no bit where the loop's phase error is below half a bit | `make test-top` (`long_runs_t1`, `long_runs_t2`), `make twin-alltrans` |
+| loop integrator, the `make lock` seeds in three-sector reads and the zero-noise reads of `all_transition`, `long_runs_t1` and `long_runs_t2` | error against the offset: first preamble ends RMS 1.26x10^-4, worst 2.16x10^-4; later preamble ends RMS 3.8x10^-6, worst 1.13x10^-5 (6.9x10^-5 and 1.58x10^-4 without the frequency hold); data field ends RMS 1.8x10^-6, worst 4.5x10^-6 bit per bit; at zero noise, 64 bits into each 1010 data field, the first field of each read coasts 209 to 221 units (2^-24 bit per bit) off and the second 23 to 35 (332 to 409 without the hold), against the 114 units (6.8x10^-6) that a 1010 data field needs to coast | `make loop-freq` (fails on the first data fields) |
 | bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`) |
 | capture SRAM | 4,096 steps with slip steps captured at +5x10^-4 and read back against the model, CAPPOS against the model, and with WARM_PEN 0 pass 1 repeated from the records and CAPPOS equal to the model's pass-1 LLRs on 3,968 steps; on 1010 data windows moved by 32 steps change 3,228 of them; a capture armed in mid-sector and carried over a short read; at the csr level every word of 12 captures on plain arrays and on the macro models | `make test-top` (`capture_slip`, `capture_rearm`, `capture_1010`), `make test-csr` |
 | sticky bits, counters and APB errors | every STICKY bit set by its event and cleared alone by W1C, counters saturating at 65,535 and cleared alone, every PSLVERR case | `make test-top` (`regs`, `sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`) |
@@ -134,20 +134,22 @@ of a read only.
 
 ## Known issues
 
-- `all_transition` (two sectors of 1010 on both tracks at +2x10^-4, zero noise): track 2 decides 5,630 of
-  73,728 bits wrong in pass 1 and 10,630 at the port, in the model as in the RTL, while the
-  double-precision twin on the true phase decides every one of them right (`make twin-alltrans`). The
-  warm-ups that start from the early decisions (WARM_PEN 48) removed the window loss in the band around
-  half a bit (model: no wrong bit where the loop's phase error is below half a bit). What remains is the
-  coasting loop: at zero noise the integrator is 81 units (2^-24 bit per bit) off the offset at the first
-  data field, within the 114 units that a 1010 field needs, but 489 to 565 units off at the second, where
-  the fast gear after the second preamble has not settled (`make loop-freq`, which fails on those
-  fields). Before this design 33,872 bits were wrong at the port.
-- `long_runs_t1`: for the same reason 4,030 (pass 1) and 6,323 (pass 2) track-2 bits of the 1010 read are
-  wrong that the twin decides right (39,667 and 32,082 before). `long_runs_t2` now passes.
+- `all_transition` (two sectors of 1010 on both tracks at +2x10^-4, zero noise): pass 1 decides every
+  track-2 bit right, but 3,963 of 73,728 are wrong at the port (2,299 and 1,664 in the two sectors), in the
+  model as in the RTL. Those of the second sector lie where the loop's phase error is below 1/8 bit, so
+  the pass-2 noise estimate on this pattern is at fault there, and the twin's float perceptron is no
+  reference for it. The first data field of a read still coasts on an integrator 209 to 221 units
+  (2^-24 bit per bit) off, against 114, because the fast gear is still following the tracking errors of
+  the preamble's end at the sync mark (`make loop-freq`, which fails on those fields). With the frequency
+  hold the second field coasts on 23 to 35 units. Before the hold 5,630 bits were wrong in pass 1 and
+  10,630 at the port, and before the warm-ups from the early decisions 33,872 at the port.
+- `long_runs_t1`: pass 1 gets every track-2 bit right, and 30 bits at the end of the first sector are
+  wrong in pass 2 that the twin decides right, where the first field's phase error reaches 0.45 bit
+  (4,030 and 6,323 before the hold, 39,667 and 32,082 before the warm-ups). `long_runs_t2` passes.
 - `all_transition_lms` starts taps 7 to 10 of F12 and F22 20 away from the fit and passed before the
   preamble tone estimate was merged. With it, the track-2 loop sits elsewhere on this 1010 read, and taps
-  8 and 10 of F12 and tap 10 of F22 do not end nearer the fit. Every coefficient still equals the
+  8 and 10 of F12 and F22 do not end nearer the fit. With the frequency hold none of them moves, and
+  14,922 track-2 bits are wrong at the port (10,163 before). Every coefficient still equals the
   model's. Not analysed.
 - `acq_max_gain_top` (every loop gain at 15, a half-bit step): the slip guard keeps every slip 64 bits
   apart, but the loop is unstable at these gains. Two sectors hold 495 track-1 and 135 track-2 slips,
@@ -161,10 +163,9 @@ of a read only.
 - `tone_restart` (`make test-itr`, framing starts at random close to tone blocks): from intake cycle 3,779
   of the case the loop word differs from the model's. Both cancel a kick only for a start up to 4 cycles
   after the block, and the remaining corner was not analysed.
-- `make test-itr` runs GEAR at its reset value only. The top-level `config_values` writes another GEAR
-  value and compares with the model. The gear count clears in every acquisition cycle in the RTL and restarts at an interval's end in the
-  model. The two differ only where tracking errors of cycles before an interval shorter than 10 cycles
-  fall due inside it, which no test drives.
+- The kick's correction of the integrator assumes a coast of one sector. A 1010 run shorter than the
+  data field that ends at the next preamble is corrected in part, and a coast whose phase ends more than
+  half a bit off gets a correction of the wrong sign. Only full-field coasts at +2x10^-4 were run.
 - The perceptron was not trained again after the loop changes (slip guard, gears, tone estimate). The
   warm-up rule left the pass-1 LLRs of the training seeds unchanged in the model, but the loop changes
   were not checked that way. `make ber` meets both targets with the committed bank.
