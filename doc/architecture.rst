@@ -462,7 +462,8 @@ the count restarts exactly at the end of such an interval, because no tracking e
 to ``e + 15``. In an interval shorter than 10 cycles the tracking errors of cycles before its start fall
 due in cycles ``e`` to ``s + 9``. They are applied in the gear of the count as it stands and counted, and
 the acquisition errors from ``s + 10`` on clear the count again. An interval with the frequency hold leaves
-the count alone, so a loop in the slow gear stays there. TRK_KI2 and GEAR_LEN take every value. The integral term reaches 2^41 in magnitude at TRK_KI2 = 31 and is
+the count alone, so a loop in the slow gear stays there. TRK_KI2 and GEAR_LEN take every value. The
+integral term reaches 2^41 in magnitude at TRK_KI2 = 31 and is
 saturated to 26 bits before the sum, which does not change the clamped result, because a term of 2^25 or
 more carries ``I`` past the opposite limit from anywhere in its range.
 
@@ -741,9 +742,8 @@ first field of every read coasts on +209 to +221 units and misses the bound by a
 without the hold. The second field of the 1010 reads coasts on +23 to +35 units with the hold and the kick,
 within the bound, and on +332 to +409 units without the hold. Without the tone estimate the first
 preamble leaves ``I`` twice as far off, there is no kick, and the hold keeps the first field's value into
-the second field. At the end of a data field ``I`` is
-within the bound on all 72 sectors, so a 1010 run that begins late in a long data field can coast through
-36,864 bits.
+the second field. At the end of a data field ``I`` is within the bound on all 72 sectors, so a 1010 run
+that begins late in a long data field can coast through 36,864 bits.
 
 A long run lets the phase error of the coasting loop grow past half a bit, after which the decisions follow the shifted copy of the pattern. The
 acquisition interval of the next preamble pulls the loop in again. A run also leaves the lock count
