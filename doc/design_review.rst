@@ -635,20 +635,21 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        applied 16 cycles later, in the fast gear, so the field coasts on +209 to +221 units against the
        bound of 114. The hold alone keeps that value into the second field (+230 and +240 units), whose
        phase passes half a bit, and 512 and 576 pass-1 track-2 bits stay wrong.
-     - major
+     - serious
      - ``make loop-freq`` also reads ``I`` at bit 64 of each 1010 field. A kick on an interval with the
        frequency hold also moves ``I`` by ``-7 e`` units, the frequency error of a coast of one sector
        whose phase ends ``e/64`` bit off. The second fields then coast on +23 to +35 units, and pass 1 of
        the model gets every track-2 bit of both reads right. The first field of a read is still left at
        +209 to +221 units, because the fast gear follows the biased tracking errors of the preamble's end
        (open, README).
-     - ``make loop-freq`` (fails on the first fields), ``make twin-alltrans``, ``all_transition`` and
-       ``long_runs_t1`` top-level tests
+     - ``make loop-freq`` (fails on the first fields), ``make twin-alltrans``; ``all_transition`` (3,963
+       track-2 bits wrong at the port, none in pass 1) and ``long_runs_t1`` (30 in pass 2, none in pass 1)
+       still fail (README)
    * - H2
      - T2_LOCK of the start cycle cannot be read when the loop learns of a later start, and T2_LOCK can
        change in ``s`` to ``s + 9`` from tracking errors of cycles before ``s``. At a read start the
        lock register still holds the previous read's value.
-     - major
+     - serious
      - The choice is made from T2_LOCK after the tracking errors applied up to ``s - 1``. The loop keeps
        the last eight values of T2_LOCK, because it learns of the start in ``s + 8`` of its own stage
        count, and clears them at a read start, so the interval of a read start and a start reported late
@@ -660,7 +661,7 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - A restart inside an interval can change the choice, and the proposal left open which choice the
        acquisition errors of the first start take and how the gear count moves, where the RTL's rule
        (cleared in every acquisition cycle) and the model's (restarted at an interval's end) differed.
-     - major
+     - serious
      - Every acquisition error follows the choice of the latest start at or before its own intake cycle.
        The gear count is cleared at a read start and in every cycle in which an acquisition error of an
        interval without the hold falls due, in the manual, the model and the RTL.
@@ -670,7 +671,7 @@ written yet, and a row whose fix is open is listed in the README's known issues.
    * - H4
      - FHOLD at GEAR[28] with reset 1 is cleared by every existing writer of GEAR: the register header's
        helper, the timing-loop testbench, the model's write mask and ``run_twin``.
-     - major
+     - serious
      - The helper takes FHOLD, the model mask is 0x13FF001F, and the testbench, ``run_twin`` and the
        register table take the reset value 0x13FF0005. ``config_values`` writes 0x012C0008 and so runs
        the top level with the hold off.
