@@ -49,7 +49,8 @@ twin-alltrans: $(CHAN_BUILD)/run_twin
 LOCK_SEEDS = $(shell awk '$$1 == "lock_pos" { printf " %s:5e-4", $$2 } $$1 == "lock_neg" { printf " %s:-5e-4", $$2 }' \
   dv/tests/lock_tests.txt)
 
-# and at the start of every data field of the zero-noise reads of all_transition, long_runs_t1 and long_runs_t2
+# and at the start of every data field of the zero-noise reads of all_transition, long_runs_t1 and long_runs_t2 and
+# 64 bits into it
 LOOP_RUNS := 23:2e-4:0 63:2e-4:1 64:2e-4:2
 
 # LOOP_GEAR and LOOP_TONE set the GEAR and TONE registers of the loop-freq and loop-lock reads

@@ -889,7 +889,8 @@ static double lock_phase_of(int seed) {
 /* The loop integrator's frequency error against the channel at the end of every track-2 preamble of a read of
    full sectors with the default noise, for each seed and offset given; a third field (seed:offset:runs track)
    reads the zero-noise 1010 and long-run sectors of twin-alltrans instead, and adds the error at the start of
-   every data field, which fails above the 114 units that a 1010 data field needs to coast */
+   every data field and 64 bits into it, which fails above the 114 units that a 1010 data field needs to
+   coast */
 #define COAST_UNITS 114
 
 /* the tracking errors of the sync mark are all applied by this data bit, so a 1010 field coasts from there */

@@ -434,9 +434,6 @@ module als_itr_sva (
   c_fhold :
   cover property (acq_apply && freq_hold);
 
-  c_fhold_restart :
-  cover property (pre2 && !read_start && since_start < int'(acq_len) && freq_hold != $past(freq_hold));
-
   c_three_samples :
   cover property (rd_s4 && count_s4 == 3'd3);
 

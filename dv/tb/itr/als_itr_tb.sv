@@ -416,6 +416,7 @@ module als_itr_tb;
     int reads = 0;
     int kicks = 0;
     int fholds = 0;
+    int flips = 0;
     int last_checked;
 
     if (tc.tone_random != 0) tc.tone = tone_pick(tc.seed);
@@ -550,6 +551,7 @@ module als_itr_tb;
       pre2 = c >= 0 && c < n && s_pre[c] != 0;
       if (u_dut.u_loop.kick_apply) kicks++;
       if (u_dut.u_loop.acq_apply && u_dut.u_loop.freq_hold) fholds++;
+      if (u_dut.u_loop.acq_restart && u_dut.u_loop.freq_hold != u_dut.u_loop.freq_hold_q) flips++;
       @(negedge clk);
     end
     rst_n = 1'b1;
@@ -570,9 +572,9 @@ module als_itr_tb;
     total_slip1 += slip1;
     total_reads += reads;
     $display(
-        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d tone=%h gear=%h kick_cycles=%0d fhold_cycles=%0d word_peak=%0d word_clamped=%0d tau=%0.3f..%0.3f errors=%0d",
+        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d tone=%h gear=%h kick_cycles=%0d fhold_cycles=%0d fhold_changes=%0d word_peak=%0d word_clamped=%0d tau=%0.3f..%0.3f errors=%0d",
         total_errors == errors_before ? "PASS" : "FAIL", tc.name, n, reads, samples, slip2, slip1,
-        locks, tc.tone, tc.gear, kicks, fholds, word_peak, word_clamped, real'(tau_low) / 16777216.0,
+        locks, tc.tone, tc.gear, kicks, fholds, flips, word_peak, word_clamped, real'(tau_low) / 16777216.0,
         real'(tau_high) / 16777216.0, total_errors - errors_before);
   endtask
 
