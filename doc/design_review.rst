@@ -650,10 +650,10 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        change in ``s`` to ``s + 9`` from tracking errors of cycles before ``s``. At a read start the
        lock register still holds the previous read's value.
      - serious
-     - The choice is made from T2_LOCK after the tracking errors applied up to ``s - 1``. The loop keeps
-       the last eight values of T2_LOCK, because it learns of the start in ``s + 8`` of its own stage
-       count, and clears them at a read start, so the interval of a read start and a start reported late
-       from the read before always acquire the frequency.
+     - The choice is made from T2_LOCK after the tracking errors applied up to ``s - 1``. The loop learns
+       of the start only when its first acquisition error falls due in ``s + 10``, so it keeps the last
+       eight values of T2_LOCK, and clears them at a read start. The interval of a read start and a start
+       reported late from the read before therefore always acquire the frequency.
      - ``a_fhold_choice`` and ``a_fhold_read_start`` in the timing-loop checker; ``make test-itr``
        (``reacq_restart``, ``lock_rule``, ``fhold_reacq``, ``gear_short_hold``, loop word per cycle against
        the model)
