@@ -640,8 +640,8 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        frequency hold also moves ``I`` by ``-7 e`` units, the frequency error of a coast of one sector
        whose phase ends ``e/64`` bit off. The second fields then coast on +23 to +35 units, and pass 1 of
        the model gets every track-2 bit of both reads right. The first field of a read is still left at
-       +209 to +221 units, because the fast gear follows the biased tracking errors of the preamble's end
-       (open, README).
+       +209 to +221 units, because the fast gear is still moving when the last tracking errors of the
+       header are applied (open, README).
      - ``make loop-freq`` (fails on the first fields), ``make twin-alltrans``; ``all_transition`` (3,963
        track-2 bits wrong at the port, none in pass 1) and ``long_runs_t1`` (30 in pass 2, none in pass 1)
        still fail (README)
