@@ -62,7 +62,7 @@ module als_top_tb;
   // error past the default lock threshold every few hundred cycles, so the threshold is raised to keep the
   // lock status at the sync marks unambiguous.
   localparam real SLIP_PHASE_POS = 0.5726;
-  localparam real SLIP_PHASE_NEG = 0.7303;
+  localparam real SLIP_PHASE_NEG = 0.7300;
   localparam string XTALK_BANK = "dv/tests/cases/bank_xtalk.txt";
   localparam longint SLIPS_MIN = 20;
   localparam int XTALK_LOCK_THR = 160;

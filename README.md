@@ -85,7 +85,7 @@ bits with the written ones.
 |---|---|---|
 | top-level tests | 58 tests, 53 pass, 5 known failures (below) | `make test-top` |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4, 0 bit errors | `make test-top` (`zero_noise`, `zero_noise_offset`) |
-| slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1 and y2, 37 track-2 and 38 track-1 slips, 9 and 6 of them in mid-window and one of each kind on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
+| slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1 and y2, 37 track-2 and 38 track-1 slips, 9 and 7 of them in mid-window and one of each kind on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
 | reads up to the read-length limit | 16 full sectors in one read, then two one-sector reads, 663,552 bits per track at each offset, 0 bit errors, every written bit delivered once and in order: +5x10^-4 with 335 track-2 slips, -5x10^-4 with 340 track-1 slips, +2x10^-4 | `make test-top` (`reads_limit`, `reads_limit_neg`, `reads_limit_std`) |
 | latency of every LLR from its own sample to the port, LATENCY 590 | largest per track: +5x10^-4 590 (track 1) and 600 (track 2), -5x10^-4 590 and 590, over 663,552 LLRs per track each, against the limit of 600 | `make latency-hist` |
 | back-to-back reads at the minimum read-gate gap | six reads of 2,000 data bits with gaps of 51 cycles; two reads of 16 full sectors and one of one sector at +5x10^-4, each after the minimum gap, 0 bit errors, no late or overrun bit | `make test-top` (`reads_min_gap`), `make test-slip` (`reads_limit_gap`) |
