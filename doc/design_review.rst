@@ -13,8 +13,8 @@ output, D5 to D7 for reacquisition and the lock count (K1, K2), and D8 to D10 fo
 part of the track-2 early decisions (X1), whose lock runs gave X2 and X3, W1 and W2 for the
 warm-ups that start from the early decisions, G1 for the slip guard of the timing loop, I1 to I3
 for the integrator with fraction bits and two tracking gears, T1 to T12 for the preamble tone
-estimate, B1 to B4 for the burst hold, and L1 to L5 for the ranges of the loop gains, whose sweep found
-L6. Each row gives the failing case, its
+estimate, B1 to B4 for the burst hold, L1 to L5 for the ranges of the loop gains, whose sweep found L6,
+and H1 to H5 for the frequency hold of an interval on a locked loop. Each row gives the failing case, its
 severity, the fix now in the architecture manual, and the test or run that covers it. A test named here as
 planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
@@ -572,11 +572,10 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        acquisition errors and tracking errors of cycles before it fell due in the same cycles.
      - minor
      - A cycle that applies an acquisition error drops any tracking error due in it, and only applied
-       tracking errors count toward GEAR_LEN and the lock count. The RTL clears the gear count in every
-       acquisition cycle and the model restarts it at an interval's end. The two differ only where
-       tracking errors of cycles before an interval shorter than 10 cycles fall due inside it
-       (listed in the README).
-     - ``make test-itr`` (ACQ_LEN 10 and above only)
+       tracking errors count toward GEAR_LEN and the lock count. The gear count rule of RTL and model
+       differed for intervals shorter than 10 cycles until row H3 gave them one rule.
+     - ``make test-itr`` (``short_reads``, ``reacq_restart``, ``gear_short_hold`` and
+       ``gear_short_open`` with ACQ_LEN 4 to 9, loop word per cycle against the model)
    * - T1
      - A tone block of LEN 0 was still formed, and its empty sums gave the largest estimate, so every
        interval kicked a locked loop by 37/64 bit. Constant reader samples gave the same.
@@ -655,7 +654,7 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        a hold on single errors above 128, a half-bit step at bit 300 of the second preamble (``lock_loss``)
        kept the hold alive, T2_LOCK fell 1,103 to 1,659 cycles after the step or never, and the phase
        returned within 0.1 bit only 2,000 to 3,000 bits late.
-     - major
+     - serious
      - A hold ends after ``4 MAX`` intake cycles (256 with the defaults), and no hold starts again until
        a tracking error leaves the decaying sum at or below the threshold. An error dropped by the hold
        counts as one outside LOCK_THR, so T2_LOCK falls as without the hold. The defaults were checked on
@@ -679,7 +678,7 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - Read ends, read starts and reset were not given for the hold. A hold still running at a read end
        could hold the first tracking errors of the next read, and the hold counter had no rule for a clear
        during a hold.
-     - major
+     - serious
      - A read start and reset clear the sum, the hold, its length count and the bar. A hold is counted once,
        in the cycle it starts, and a hold running at a clear of HOLDCNT is not counted again.
      - ``burst_hold`` in ``make test-itr`` (bursts over the last 100 cycles of every read, reads started
@@ -696,7 +695,7 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        its integral gain fails as well. With every other field at reset, TRK_KP 0, 3 and 6 gave 35, 33 and
        23 track-2 slips against the channel's 12 in three reads at +5x10^-4, and TRK_KP 7 a steady RMS
        phase error of 0.094 to 0.121 bit. Each extra slip repeats or drops a track-2 bit.
-     - major
+     - serious
      - The proportional fields have lower bounds as well (ACQ_KP 12, TRK_KP 9), so the weakest damping
        that the register admits is the integral fields at their largest with the proportional fields at
        their smallest, and that corner is run.
@@ -708,7 +707,7 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        0.30 bit and slips of both tracks in the data field, TRK_KI 4 gave 0.055 to 0.07 bit, TRK_KI2 12 and
        above passed 0.1 bit in the slow gear long after lock, TRK_KP 11 passed 0.1 bit late in a read, and
        TRK_KP 12 slipped.
-     - major
+     - serious
      - The ranges come from a sweep of the bit-exact model: ACQ_KP 12 to 13, ACQ_KI 0 to 5, TRK_KP 9 to 10,
        TRK_KI 0 to 3 and TRK_KI2 0 to 10. TRK_KI2 11 with TRK_KP 10 passed 0.1 bit in the second data field
        of one read. The lock time is taken from the last bit with a phase error above 0.1 bit, so an
@@ -721,7 +720,7 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        target and the acquisition gain with PREEQ. A target of a quarter of the default energy with TRK_KP
        10 acts as TRK_KP 8 on the default target, which misses the phase error limit, and one of four times
        the energy acts as TRK_KP 12, which slips. Worked from the scaling rule of the architecture manual.
-     - major
+     - serious
      - Open. The interface manual states that the ranges hold for the default target and PREEQ. A loop
        gain that does not depend on the target needs a change of the loop, listed in the README.
      - none yet; ``make loop-hangup`` with banks of scaled targets (planned)
@@ -729,7 +728,7 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - ACQ_LEN takes every value. With ACQ_LEN 1023, ACQ_KI 5 and ACQ_KP 0 or 4 the acquisition error runs
        over the preamble, the mark and the data, the RMS phase error is 0.10 to 0.15 bit, and in one read
        a track-2 slip in the data field never came, so every later track-2 bit was one place off.
-     - major
+     - serious
      - The lower bound of ACQ_KP removes these gains. ACQ_LEN itself is not limited. With ACQ_LEN 1023 at
        the largest gains and at the weakest damping of the ranges the steady RMS phase error stays at most
        0.0385 bit with no fall of T2_LOCK, but the interval of 2,046 bits keeps the phase error above 0.1
@@ -750,6 +749,62 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - With every gain field at its smallest value and TRK_KI 0, the fast gear is too slow to take out the
        frequency error that the acquisition interval leaves, and two of the 24 reads of ``make
        loop-lock`` (seeds 56 and 60 at +5x10^-4) locked only after 716 and 1,088 bits.
-     - major
+     - serious
      - TRK_KI has a lower bound of 1, with which the worst of those reads locks in 110 bits.
      - ``make loop-gains`` (every field written as zero)
+   * - H1
+     - Zero noise at +2x10^-4 (``all_transition``, ``long_runs_t1``). The 81 units at the first 1010 field
+       were read at its first bit, but the tracking errors of the preamble's end and the sync mark are
+       applied 16 cycles later, in the fast gear, so the field coasts on +209 to +221 units against the
+       bound of 114. The hold alone keeps that value into the second field (+230 and +240 units), whose
+       phase passes half a bit, and 512 and 576 pass-1 track-2 bits stay wrong.
+     - serious
+     - ``make loop-freq`` also reads ``I`` at bit 64 of each 1010 field. A kick on an interval with the
+       frequency hold also moves ``I`` by ``-7 e`` units, the frequency error of a coast of one sector
+       whose phase ends ``e/64`` bit off. The second fields then coast on +23 to +35 units, and pass 1 of
+       the model gets every track-2 bit of both reads right. The first field of a read is still left at
+       +209 to +221 units, because the fast gear is still moving when the last tracking errors of the
+       header are applied (open, README).
+     - ``make loop-freq`` (fails on the first fields), ``make twin-alltrans``; ``all_transition`` (3,963
+       track-2 bits wrong at the port, none in pass 1) and ``long_runs_t1`` (30 in pass 2, none in pass 1)
+       still fail (README)
+   * - H2
+     - T2_LOCK of the start cycle cannot be read when the loop learns of a later start, and T2_LOCK can
+       change in ``s`` to ``s + 9`` from tracking errors of cycles before ``s``. At a read start the
+       lock register still holds the previous read's value.
+     - serious
+     - The choice is made from T2_LOCK after the tracking errors applied up to ``s - 1``. The loop learns
+       of the start only when its first acquisition error falls due in ``s + 10``, so it keeps the last
+       eight values of T2_LOCK, and clears them at a read start. The interval of a read start and a start
+       reported late from the read before therefore always acquire the frequency.
+     - ``a_fhold_choice`` and ``a_fhold_read_start`` in the timing-loop checker; ``make test-itr``
+       (``reacq_restart``, ``lock_rule``, ``fhold_reacq``, ``gear_short_hold``, loop word per cycle against
+       the model)
+   * - H3
+     - A restart inside an interval can change the choice, and the proposal left open which choice the
+       acquisition errors of the first start take and how the gear count moves, where the RTL's rule
+       (cleared in every acquisition cycle) and the model's (restarted at an interval's end) differed.
+     - serious
+     - Every acquisition error follows the choice of the latest start at or before its own intake cycle.
+       The gear count is cleared at a read start and in every cycle in which an acquisition error of an
+       interval without the hold falls due, in the manual, the model and the RTL.
+     - ``make test-itr`` (``reacq_restart``, ``gear_short_hold`` and ``gear_short_open``, ACQ_LEN 4 to 9,
+       other GEAR values, FHOLD 1 and 0), ``make test-model`` (gear rule against a separate
+       implementation with the hold)
+   * - H4
+     - FHOLD at GEAR[28] with reset 1 is cleared by every existing writer of GEAR: the register header's
+       helper, the timing-loop testbench, the model's write mask and ``run_twin``.
+     - serious
+     - The helper takes FHOLD, the model mask is 0x13FF001F, and the testbench, ``run_twin`` and the
+       register table take the reset value 0x13FF0005. ``config_values`` writes 0x012C0008 and so runs
+       the top level with the hold off.
+     - ``regs`` and ``config_values`` top-level tests, ``make test-model`` (GEAR reset and write mask),
+       ``make test-itr`` with both values of FHOLD
+   * - H5
+     - After a loss T2_LOCK can rise again before the next preamble, so that interval holds the
+       frequency instead of acquiring it.
+     - none
+     - Stated in the manual. The slow gear leaves ``I`` near its value before the loss, and ACQ_KP and
+       the kick pull in the phase.
+     - ``lock_loss_pos``, ``lock_loss_neg``, ``reacq_pos``, ``reacq_neg``, ``make loop-lock``,
+       ``make loop-hangup``

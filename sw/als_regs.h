@@ -41,7 +41,7 @@
 #define ALS_PREEQ_RESET 0x00004000u
 #define ALS_LMS_RESET 10u
 #define ALS_LOCK_RESET 0x0C280330u
-#define ALS_GEAR_RESET 0x03FF0005u
+#define ALS_GEAR_RESET 0x13FF0005u
 #define ALS_TONE_RESET 0x04100805u
 #define ALS_BURST_RESET 0x40100381u
 
@@ -95,7 +95,8 @@
   (((p0) & 0xFFu) | (((p1) & 0xFFu) << 8) | (((p2) & 0xFFu) << 16))
 #define ALS_LOCK_VALUE(thr, down, on, off) \
   (((thr) & 0xFFu) | (((down) & 0xFu) << 8) | (((on) & 0x3Fu) << 16) | (((off) & 0x3Fu) << 24))
-#define ALS_GEAR_VALUE(trk_ki2, gear_len) (((trk_ki2) & 0x1Fu) | (((gear_len) & 0x3FFu) << 16))
+#define ALS_GEAR_VALUE(trk_ki2, gear_len, fhold) \
+  (((trk_ki2) & 0x1Fu) | (((gear_len) & 0x3FFu) << 16) | (((fhold) & 0x1u) << 28))
 
 /* stable range of the loop gains, a written gain outside it is stored and read back at the nearer end */
 #define ALS_LOOP_ACQ_KP_MIN 12u
@@ -106,6 +107,7 @@
 #define ALS_LOOP_TRK_KI_MIN 1u
 #define ALS_LOOP_TRK_KI_MAX 3u
 #define ALS_GEAR_TRK_KI2_MAX 10u
+
 #define ALS_TONE_EN (1u << 0)
 #define ALS_TONE_XACQ (1u << 2)
 #define ALS_TONE_VALUE(en, xacq, thr, len, cross)                                     \

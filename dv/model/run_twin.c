@@ -321,6 +321,10 @@ static int gear_argument(const char *arg) {
     loop_tone = (unsigned)strtoul(arg + 5, NULL, 0);
     return 1;
   }
+  if (!strncmp(arg, "loop=", 5)) {
+    loop_word = (unsigned)strtoul(arg + 5, NULL, 0);
+    return 1;
+  }
   if (strncmp(arg, "gear=", 5)) return 0;
   loop_gear = (unsigned)strtoul(arg + 5, NULL, 0);
   return 1;
@@ -888,8 +892,12 @@ static double lock_phase_of(int seed) {
 /* The loop integrator's frequency error against the channel at the end of every track-2 preamble of a read of
    full sectors with the default noise, for each seed and offset given; a third field (seed:offset:runs track)
    reads the zero-noise 1010 and long-run sectors of twin-alltrans instead, and adds the error at the start of
-   every data field, which fails above the 114 units that a 1010 data field needs to coast */
+   every data field and 64 bits into it, which fails above the 114 units that a 1010 data field needs to
+   coast */
 #define COAST_UNITS 114
+
+/* the tracking errors of the sync mark are all applied by this data bit, so a 1010 field coasts from there */
+#define COAST_FROM 64
 
 static int run_loop_freq(int argc, char **argv) {
   int sectors = atoi(argv[1]), a, s, t, result = 0;
@@ -928,12 +936,16 @@ static int run_loop_freq(int argc, char **argv) {
       int later = s > 0;
       if (given == 3) {
         long field = (long)ceil(als_chan_t2_instant(rd.chan, media_sector_start(s) + HEADER_BITS));
+        long coast = (long)ceil(als_chan_t2_instant(rd.chan, media_sector_start(s) + HEADER_BITS + COAST_FROM));
         double field_error = (double)integrator_trace[field / 2] / INTEGRATOR_UNIT - offset;
+        double coast_error = (double)integrator_trace[coast / 2] / INTEGRATOR_UNIT - offset;
         printf("seed %d runs on track %d offset %+.0e zero noise sector %d: preamble end at bit %ld, integrator error "
-               "%+.0f units; data field start at bit %ld, %+.0f units\n",
-               seed, runs_track, offset, s, index, error * 16777216.0, field, field_error * 16777216.0);
+               "%+.0f units; data field start at bit %ld, %+.0f units; field bit %d, %+.0f units\n",
+               seed, runs_track, offset, s, index, error * 16777216.0, field, field_error * 16777216.0, COAST_FROM,
+               coast_error * 16777216.0);
         if (fabs(field_error) > fabs(worst_field)) worst_field = field_error;
-        if (fabs(field_error) * 16777216.0 > COAST_UNITS) result = 1;
+        if (fabs(coast_error) > fabs(worst_field)) worst_field = coast_error;
+        if (fabs(field_error) * 16777216.0 > COAST_UNITS || fabs(coast_error) * 16777216.0 > COAST_UNITS) result = 1;
         fields++;
         continue;
       }

@@ -11,6 +11,7 @@ module als_itr_loop (
     input wire [3:0] csr_trk_ki_i,
     input wire [4:0] csr_trk_ki2_i,
     input wire [9:0] csr_gear_len_i,
+    input wire       csr_fhold_i,
     input wire [9:0] csr_acq_len_i,
     input wire [7:0] csr_lock_thr_i,
     input wire [3:0] csr_lock_down_i,
@@ -65,6 +66,7 @@ module als_itr_loop (
   localparam integer COUNT_W = 6;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
   localparam integer EST_W = ALS_TONE_EST_W;
+  localparam integer LOCK_AGE = ALS_LOOP_DLY_ACQ - 2;
 
   // read age of the last intake seen on the port, plus three
   reg  [AGE_W-1:0] ahead_q;
@@ -101,8 +103,6 @@ module als_itr_loop (
   wire acq_mode = age_ahead >= ACQ_DLY && (acq_first || acq_restart || acq_left_q != {LEN_W{1'b0}});
   // a tracking error is dropped when any acquisition cycle lies between its cycle and the applying one
   wire trk_mode = frm_ted_vld_i && age_ahead >= TRK_DLY && mode_q == {MODE_DLY{1'b0}} && !acq_mode;
-  // errors of the tone hold are neither applied nor counted, but the gear count still restarts there
-  wire gear_clear = eq_xrd_i && acq_mode;
   wire acq_apply = eq_xrd_i && acq_mode && !itr_hold_s10_i;
   wire trk_apply = eq_xrd_i && trk_mode && !itr_hold_s10_i;
 
@@ -124,8 +124,32 @@ module als_itr_loop (
     end
   end
 
-  // gear count, restarted at a read start and in every acquisition cycle
+  // frequency hold
+  // An interval is seen here when its first acquisition error arrives, eight cycles after its start, so
+  // T2_LOCK of the start cycle is taken from a history of the lock flag. The history is cleared at a
+  // read start, so a late framing start of the read before never holds the frequency.
+  reg lock_q;
+  reg [LOCK_AGE-1:0] lock_hist_q;
+  reg freq_hold_q;
+  wire freq_hold = acq_restart ? csr_fhold_i && lock_hist_q[LOCK_AGE-1] : freq_hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_hist_q <= {LOCK_AGE{1'b0}};
+      freq_hold_q <= 1'b0;
+    end else if (read_start) begin
+      lock_hist_q <= {LOCK_AGE{1'b0}};
+      freq_hold_q <= 1'b0;
+    end else begin
+      lock_hist_q <= {lock_hist_q[LOCK_AGE-2:0], lock_q};
+      freq_hold_q <= freq_hold;
+    end
+  end
+
+  // gear count, restarted at a read start and by every acquisition error of an interval without the
+  // frequency hold, held by the tone or not
   reg [GEAR_W-1:0] gear_q;
+  wire gear_clear = eq_xrd_i && acq_mode && !freq_hold;
   wire gear_fast = gear_q < csr_gear_len_i;
 
   always @(posedge clk or negedge rst_n) begin
@@ -163,6 +187,11 @@ module als_itr_loop (
   };
   wire signed [TERM_W-1:0] kick_term = (-kick_est) <<< ALS_TONE_KICK_SHIFT;
 
+  // A kick on a held frequency also moves I by 7/512 of each share, which spreads its phase over about
+  // one sector, the span over which a coasting loop gathered that phase.
+  wire signed [TERM_W-1:0] kick_freq = ((-kick_est) <<< (ALS_TONE_KICK_SHIFT - 6)) -
+      ((-kick_est) <<< (ALS_TONE_KICK_SHIFT - 9));
+
   reg signed [TERM_W-1:0] prop_s1;
   reg signed [TERM_W-1:0] intg_s1;
 
@@ -172,7 +201,13 @@ module als_itr_loop (
       intg_s1 <= {TERM_W{1'b0}};
     end else begin
       prop_s1 <= kick_apply ? kick_term : err_wide <<< kp;
-      intg_s1 <= intg_term;
+      if (kick_apply && freq_hold) begin
+        intg_s1 <= kick_freq;
+      end else if (acq_apply && freq_hold) begin
+        intg_s1 <= {TERM_W{1'b0}};
+      end else begin
+        intg_s1 <= intg_term;
+      end
     end
   end
 
@@ -220,7 +255,6 @@ module als_itr_loop (
   reg                 burst_s1;
   reg                 burst_s2;
   reg [  COUNT_W-1:0] count_q;
-  reg                 lock_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

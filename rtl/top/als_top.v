@@ -68,6 +68,7 @@ module als_top (
   wire [3:0] csr_trk_ki;
   wire [4:0] csr_trk_ki2;
   wire [9:0] csr_gear_len;
+  wire csr_fhold;
   wire [9:0] csr_acq_len;
   wire [23:0] csr_preeq;
   wire [7:0] csr_lock_thr;
@@ -220,6 +221,7 @@ module als_top (
       .csr_trk_ki_o    (csr_trk_ki),
       .csr_trk_ki2_o   (csr_trk_ki2),
       .csr_gear_len_o  (csr_gear_len),
+      .csr_fhold_o     (csr_fhold),
       .csr_acq_len_o   (csr_acq_len),
       .csr_preeq_o     (csr_preeq),
       .csr_lock_thr_o  (csr_lock_thr),
@@ -344,6 +346,7 @@ module als_top (
       .csr_trk_ki_i    (csr_trk_ki),
       .csr_trk_ki2_i   (csr_trk_ki2),
       .csr_gear_len_i  (csr_gear_len),
+      .csr_fhold_i     (csr_fhold),
       .csr_acq_len_i   (csr_acq_len),
       .csr_preeq_i     (csr_preeq),
       .csr_lock_thr_i  (csr_lock_thr),

@@ -8,7 +8,7 @@ module als_itr_tb;
   localparam int PRE_LAT = 13;
   localparam int PRE_END_GUARD = 8;
   localparam int unsigned LOCK_RESET = 32'h0C28_0330;
-  localparam int unsigned GEAR_RESET = 32'h03FF_0005;
+  localparam int unsigned GEAR_RESET = 32'h13FF_0005;
   localparam int unsigned TONE_RESET = 32'h0410_0805;
   localparam int unsigned BURST_RESET = 32'h4010_0381;
   localparam int ERROR_PRINT_LIMIT = 30;
@@ -70,6 +70,8 @@ module als_itr_tb;
     int          burst_end;
     int          want_hold;
     int          alone;
+    int unsigned gear;
+    int          want_fhold;
   } case_t;
 
   logic        clk;
@@ -85,6 +87,7 @@ module als_itr_tb;
   logic [ 3:0] trk_ki;
   logic [ 4:0] trk_ki2;
   logic [ 9:0] gear_len;
+  logic        fhold;
   logic [ 9:0] acq_len;
   logic [23:0] preeq;
   logic [ 7:0] lock_thr;
@@ -120,6 +123,7 @@ module als_itr_tb;
       .csr_trk_ki_i    (trk_ki),
       .csr_trk_ki2_i   (trk_ki2),
       .csr_gear_len_i  (gear_len),
+      .csr_fhold_i     (fhold),
       .csr_acq_len_i   (acq_len),
       .csr_preeq_i     (preeq),
       .csr_lock_thr_i  (lock_thr),
@@ -343,7 +347,7 @@ module als_itr_tb;
     model = als_mdl_itr_create();
     als_mdl_itr_config(model, tc.acq_kp, tc.acq_ki, tc.trk_kp, tc.trk_ki, tc.acq_len, tc.preeq,
                        tc.lock);
-    als_mdl_itr_gear(model, GEAR_RESET);
+    als_mdl_itr_gear(model, tc.gear);
     als_mdl_itr_tone(model, tc.tone);
     als_mdl_itr_burst(model, tc.burst);
     true_phase = 0.5;
@@ -441,6 +445,8 @@ module als_itr_tb;
     int holds = 0;
     int start_holds = 0;
     int cuts = 0;
+    int fholds = 0;
+    int flips = 0;
     int last_checked;
 
     if (tc.tone_random != 0) tc.tone = tone_pick(tc.seed);
@@ -450,8 +456,9 @@ module als_itr_tb;
     acq_ki    = 4'(tc.acq_ki);
     trk_kp    = 4'(tc.trk_kp);
     trk_ki    = 4'(tc.trk_ki);
-    trk_ki2   = GEAR_RESET[4:0];
-    gear_len  = GEAR_RESET[25:16];
+    trk_ki2   = tc.gear[4:0];
+    gear_len  = tc.gear[25:16];
+    fhold     = tc.gear[28];
     acq_len   = 10'(tc.acq_len);
     preeq     = tc.preeq[23:0];
     lock_thr  = tc.lock[7:0];
@@ -540,6 +547,8 @@ module als_itr_tb;
         if (s_sor[c] != 0) reads++;
       end
 
+      // loop word of intake t, from the third cycle of a read on
+
       // intake t on the sample port, tracking error of intake t - 14
       c = t;
       if (c >= 0 && c < n) begin
@@ -575,6 +584,8 @@ module als_itr_tb;
       if (itr_burst === 1'b1) holds++;
       if (eq_xrd && eq_xsor && u_dut.u_burst.holding) start_holds++;
       if (u_dut.u_burst.in_hold && u_dut.u_burst.run_end && eq_xrd) cuts++;
+      if (u_dut.u_loop.acq_apply && u_dut.u_loop.freq_hold) fholds++;
+      if (u_dut.u_loop.acq_restart && u_dut.u_loop.freq_hold != u_dut.u_loop.freq_hold_q) flips++;
       @(negedge clk);
     end
     rst_n = 1'b1;
@@ -590,6 +601,10 @@ module als_itr_tb;
     end
     if (tc.reset_at < 0 && holds != e_holds)
       fail($sformatf("%s started %0d burst holds, the model %0d", tc.name, holds, e_holds));
+    if (tc.want_fhold != 0 && fholds == 0)
+      fail($sformatf("%s applied no acquisition error with the frequency hold", tc.name));
+    if (tc.gear[28] == 1'b0 && fholds != 0)
+      fail($sformatf("%s held the frequency with FHOLD clear", tc.name));
     if (tc.want_clamp != 0 && word_clamped == 0)
       fail($sformatf("%s never drove the loop word to its limit", tc.name));
     total_cycles += n;
@@ -598,9 +613,9 @@ module als_itr_tb;
     total_slip1 += slip1;
     total_reads += reads;
     $display(
-        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d tone=%h kick_cycles=%0d burst=%h holds=%0d holds_at_start=%0d cut_holds=%0d word_peak=%0d word_clamped=%0d tau=%0.3f..%0.3f errors=%0d",
+        "CASE %s %s cycles=%0d reads=%0d samples=%0d slip2=%0d slip1=%0d lock_rises=%0d tone=%h gear=%h kick_cycles=%0d fhold_cycles=%0d fhold_changes=%0d burst=%h holds=%0d holds_at_start=%0d cut_holds=%0d word_peak=%0d word_clamped=%0d tau=%0.3f..%0.3f errors=%0d",
         total_errors == errors_before ? "PASS" : "FAIL", tc.name, n, reads, samples, slip2, slip1,
-        locks, tc.tone, kicks, tc.burst, holds, start_holds, cuts, word_peak, word_clamped, real'(tau_low) / 16777216.0,
+        locks, tc.tone, tc.gear, kicks, fholds, flips, tc.burst, holds, start_holds, cuts, word_peak, word_clamped, real'(tau_low) / 16777216.0,
         real'(tau_high) / 16777216.0, total_errors - errors_before);
   endtask
 
@@ -644,6 +659,8 @@ module als_itr_tb;
     tc.burst_end = 0;
     tc.want_hold = 0;
     tc.alone = 0;
+    tc.gear = GEAR_RESET;
+    tc.want_fhold = 0;
     return tc;
   endfunction
 
@@ -781,6 +798,53 @@ module als_itr_tb;
       tc.want_lock = 1;
       if (selected(tc, only)) run_case(tc);
 
+      // Intervals shorter than the acquisition delay, so that tracking errors of cycles before a start
+      // fall due inside it, with other GEAR values and the frequency hold on and off.
+      tc = base_case("gear_short_hold", seed + 20);
+      tc.ted = TED_CLOSED;
+      tc.ted_span = 256;
+      tc.offset = 1.0e-3;
+      tc.acq_len = 7;
+      tc.acq_kp = 6;
+      tc.acq_ki = 3;
+      tc.pre_per_mille = 30;
+      tc.vld_drop_per_mille = 30;
+      tc.lock = 32'h0805_0340;
+      tc.gear = 32'h1028_0003;
+      tc.want_lock = 1;
+      tc.want_fhold = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      tc = base_case("gear_short_open", seed + 21);
+      tc.ted = TED_CLOSED;
+      tc.ted_span = 256;
+      tc.offset = -1.0e-3;
+      tc.acq_len = 4;
+      tc.acq_kp = 6;
+      tc.acq_ki = 3;
+      tc.pre_per_mille = 30;
+      tc.vld_drop_per_mille = 30;
+      tc.lock = 32'h0805_0340;
+      tc.gear = 32'h0011_000C;
+      tc.want_lock = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // later intervals on a locked loop, with the tone estimate, slow gear from the first errors
+      tc = base_case("fhold_reacq", seed + 22);
+      tc.ted = TED_CLOSED;
+      tc.ted_span = 256;
+      tc.offset = 2.0e-3;
+      tc.acq_len = 75;
+      tc.acq_kp = 8;
+      tc.acq_ki = 2;
+      tc.pre_per_mille = 5;
+      tc.gear = 32'h1000_0006;
+      tc.tone_random = 0;
+      tc.want_lock = 1;
+      tc.want_fhold = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // lock count near both thresholds, with intervals holding it
       tc = lock_rule_case("lock_rule", seed + 16);
       tc.tone = TONE_RESET & ~32'h1;
       if (selected(tc, only)) run_case(tc);
