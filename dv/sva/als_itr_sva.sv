@@ -318,21 +318,21 @@ module als_itr_sva (
   assert property (!(acq_apply && trk_apply));
 
   // frequency hold, chosen from T2_LOCK of the interval's start cycle, eight cycles before its first error
-  int since_read;
+  int read_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_read <= 0;
+      read_age <= 0;
     end else if (read_start) begin
-      since_read <= 1;
-    end else if (since_read < (1 << 20)) begin
-      since_read <= since_read + 1;
+      read_age <= 1;
+    end else if (read_age < (1 << 20)) begin
+      read_age <= read_age + 1;
     end
   end
 
   a_fhold_choice :
   assert property (pre2 && acq_len != 10'd0 && !read_start |->
-      freq_hold == (fhold && since_read >= 9 && $past(lock_q, 8)));
+      freq_hold == (fhold && read_age >= 9 && $past(lock_q, 8)));
 
   a_fhold_kept :
   assert property (!(pre2 && acq_len != 10'd0) && !$past(read_start) |-> $stable(freq_hold));
