@@ -614,17 +614,6 @@ never cuts the kick, and over the four track-1 bits of the two cycles ``tau`` mo
 of 0 or 1 kicks every block that passes the level test, and THR above 37 never kicks. A block whose level
 is below 2048 (no preamble, or constant reader samples) makes no kick.
 
-In an interval with the frequency hold the kick also corrects ``I``. Each of the two kick cycles adds
-``F = (-7 e) << 7``, so ``I`` moves by ``-7 e`` units of 2^-24 bit per bit, which spreads the kick's phase
-over 2^24 / 448 = 37,449 bits. A locked loop whose phase is found ``e/64`` bit off at a preamble has
-coasted, for example through an all-transition data field, and its phase error is its frequency error
-times the length of the coast. The correction assumes a coast of about one sector (37,408 bits from
-preamble to preamble), so it corrects a whole coasting data field and corrects a shorter coast in part.
-After a tracked data field the estimate is below THR and there is no kick. The estimate takes steps of 4
-and 6, so the correction is exact to within 21 units. A coast that ends more than half a bit off folds to
-an estimate of the other sign, and the correction then has the wrong sign as well, but such a field has
-already lost bits.
-
 The errors of intake cycles ``s`` to ``b + 14`` are held: the loop applies no error of either kind in
 cycles ``s + 10`` to ``b + 24``, where they fall due, and counts none, so ``P`` is zero, ``I`` and the lock
 count keep their values, and the loop coasts on ``I``. The held acquisition errors clear the gear count as
@@ -750,8 +739,11 @@ into the field rather than on its value at the first bit.
 
 Later preambles are taken on a locked loop, so their intervals hold the frequency (section Acquisition
 intervals). After a tracked data field ``I`` then keeps the slow gear's value into the next field. After a
-field that coasted, the phase error that the coast gathered comes back as a tone estimate, and the kick
-corrects ``I`` by the frequency error of one sector's coast. Without the hold, the acquisition interval of
+field that coasted, the kick corrects the phase that the coast gathered and ``I`` keeps the value that the
+field coasted on. The tone estimate cannot correct ``I`` as well, because it cannot tell the phase of a
+coast from a phase step of the written data at the preamble, which a sector written on its own can carry,
+and because a coast that ends more than half a bit off folds it to the other sign (design review N1, N2).
+Without the hold, the acquisition interval of
 a later preamble left ``I`` some 900 units off on a loop that had coasted through a 1010 field, and the
 fast gear it restarted had not pulled it back by the data field. GEAR_LEN of 1023 was chosen to pull back
 that excursion. With the hold only the first preamble of a read and an interval after a loss take the fast
@@ -789,18 +781,19 @@ in the first two columns and at 0x04100800 (no tone estimate, no XACQ) in the la
    * - 1010 data field, first bit
      - zero noise, 6 fields
      - +81 to +565
-     - +28 to +81
+     - +31 to +245
      - -271 to -1,343
    * - 1010 data field, bit 64
      - zero noise, 6 fields
      - +209 to +409
-     - +23 to +221
+     - +25 to +240
      - -276 to -1,271
 
 With the hold the error at the end of a later preamble is close to that at the end of a data field. The
 first field of every read coasts on +209 to +221 units and misses the bound by a factor of 2, with or
-without the hold. The second field of the 1010 reads coasts on +23 to +35 units with the hold and the kick,
-within the bound, and on +332 to +409 units without the hold. Without the tone estimate the first
+without the hold. The hold carries that value into the second field, which coasts on +230 and +240 units
+on the reads with 1010 on track 2, against +332 to +409 units without the hold. The long runs of
+``long_runs_t2`` carry timing, so its second field starts at +25 units. Without the tone estimate the first
 preamble leaves ``I`` twice as far off, there is no kick, and the hold keeps the first field's value into
 the second field. At the end of a data field ``I`` is within the bound on all 72 sectors, so a 1010 run
 that begins late in a long data field can coast through 36,864 bits.

@@ -14,7 +14,8 @@ part of the track-2 early decisions (X1), whose lock runs gave X2 and X3, W1 and
 warm-ups that start from the early decisions, G1 for the slip guard of the timing loop, I1 to I3
 for the integrator with fraction bits and two tracking gears, T1 to T12 for the preamble tone
 estimate, B1 to B4 for the burst hold, L1 to L5 for the ranges of the loop gains, whose sweep found L6,
-and H1 to H5 for the frequency hold of an interval on a locked loop. Each row gives the failing case, its
+H1 to H5 for the frequency hold of an interval on a locked loop, and N1 and N2 for a correction of the
+integrator by the tone kick, which was removed. Each row gives the failing case, its
 severity, the fix now in the architecture manual, and the test or run that covers it. A test named here as
 planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
@@ -759,15 +760,13 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        bound of 114. The hold alone keeps that value into the second field (+230 and +240 units), whose
        phase passes half a bit, and 512 and 576 pass-1 track-2 bits stay wrong.
      - serious
-     - ``make loop-freq`` also reads ``I`` at bit 64 of each 1010 field. A kick on an interval with the
-       frequency hold also moves ``I`` by ``-7 e`` units, the frequency error of a coast of one sector
-       whose phase ends ``e/64`` bit off. The second fields then coast on +23 to +35 units, and pass 1 of
-       the model gets every track-2 bit of both reads right. The first field of a read is still left at
-       +209 to +221 units, because the fast gear is still moving when the last tracking errors of the
-       header are applied (open, README).
-     - ``make loop-freq`` (fails on the first fields), ``make twin-alltrans``; ``all_transition`` (3,963
-       track-2 bits wrong at the port, none in pass 1) and ``long_runs_t1`` (30 in pass 2, none in pass 1)
-       still fail (README)
+     - Open (README). ``make loop-freq`` also reads ``I`` at bit 64 of each 1010 field. A correction of
+       ``I`` by the kick, which took the phase found at a later preamble for the coast of one sector, made
+       the second fields coast on +23 to +35 units, but it was removed after rows N1 and N2. The first
+       field of a read is left at +209 to +221 units, because the fast gear is still moving when the last
+       tracking errors of the header are applied, and the hold carries that value into the second field.
+     - ``make loop-freq`` (fails on the 1010 fields), ``make twin-alltrans``; ``all_transition`` and
+       ``long_runs_t1`` still fail (README)
    * - H2
      - T2_LOCK of the start cycle cannot be read when the loop learns of a later start, and T2_LOCK can
        change in ``s`` to ``s + 9`` from tracking errors of cycles before ``s``. At a read start the
@@ -808,3 +807,26 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        the kick pull in the phase.
      - ``lock_loss_pos``, ``lock_loss_neg``, ``reacq_pos``, ``reacq_neg``, ``make loop-lock``,
        ``make loop-hangup``
+   * - N1
+     - The correction of ``I`` by a kick on an interval with the frequency hold (``-7 e`` units, the
+       frequency error of a one-sector coast whose phase ends ``e/64`` bit off) took a phase step for a
+       coast. A half-bit step at bit 16 of a later preamble at zero noise and +2x10^-4, seeds 101 to 104,
+       with a 1010 track-2 field after it: every estimate was -31, ``I`` moved by 217 units to +152 to +229
+       units off, and the field's phase reached 0.43 to 0.50 bit by its end, past half a bit on two seeds,
+       against 0.03 to 0.12 bit without the correction. With the default noise at +5x10^-4 and random data
+       ``I`` went from within 40 units to up to 385 units off and was still outside 114 units 8,000 bits
+       into the field.
+     - serious
+     - The correction was removed from the RTL, the model and the manual. The kick corrects the phase
+       alone, as before. A sector written on its own can start with such a step, so the estimate cannot
+       tell a coast from a step.
+     - ``make test-itr`` (loop word against the model), ``make loop-freq``, ``make twin-alltrans``
+   * - N2
+     - A coast that passes half a bit folds the estimate, and the correction then drove ``I`` away from
+       the offset. On the ``all_transition`` read at -2x10^-4, +5x10^-4 and -5x10^-4 the first field
+       coasted on +699, -745 and +1,241 units, and the correction moved ``I`` 119 to 189 units the wrong
+       way, so the second field coasted further than without it (1.89 bits against 1.48 at -2x10^-4).
+     - serious
+     - The correction was removed (N1). The first field's coast at every offset stays open: the 1010 reads
+       at offsets other than +2x10^-4 lose bits in both fields (README).
+     - planned: ``make loop-freq`` and ``all_transition`` at -2x10^-4 and plus or minus 5x10^-4

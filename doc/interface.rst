@@ -376,9 +376,8 @@ GEAR resets to 0x13FF0005 (TRK_KI2 5, GEAR_LEN 1023, FHOLD 1). This slow gear cu
 the end of a data field from 943 to 29 units RMS (``make loop-freq``) and the steady RMS phase error of
 ``make loop-lock`` from 0.0314 to 0.0270 bit with the tone estimate off. FHOLD is set because an
 acquisition interval on a locked loop then keeps the frequency that the data field before it measured,
-which cuts the integrator error at the end of a later preamble from 1,163 to 64 units RMS, and lets the
-kick correct the frequency of a loop that coasted through an all-transition field (architecture manual,
-section Acquisition intervals). With the hold only the first preamble of a read and intervals after a loss
+which cuts the integrator error at the end of a later preamble from 1,163 to 64 units RMS (architecture
+manual, section Acquisition intervals). With the hold only the first preamble of a read and intervals after a loss
 use the fast gear, and GEAR_LEN stays at 1023 for the first preamble (section Data without timing
 information). TRK_KI2 equal to TRK_KI + 8 gives a single gear, which the range of TRK_KI2 allows for
 TRK_KI up to 2. FHOLD 0 gives every interval the acquisition of the frequency, and GEAR_LEN and FHOLD take every value.

@@ -234,14 +234,8 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
 
     /* only a start up to b + 4 cancels the kick, because a later one is known after its words are formed */
     if (c >= l->kick_at && c < l->kick_at + ALS_KICK_CYCLES &&
-        loop_acq_latest(l, l->kick_at - ALS_TONE_DLY + 4) == l->kick_start) {
+        loop_acq_latest(l, l->kick_at - ALS_TONE_DLY + 4) == l->kick_start)
         w += l->kick;
-
-        /* A locked loop kicked at a preamble has coasted, so its phase error is the frequency error times about
-           one sector. Each kick cycle moves I by 7/512 of its share, -7e units in all, one sector's worth. */
-        if (loop_acq_fhold(l, cfg, loop_acq_slot(l, l->kick_start)))
-            l->integ += als_asr(l->kick, 6) - als_asr(l->kick, 9);
-    }
     w = w > W_MAX ? W_MAX : (w < -W_MAX ? -W_MAX : w);
     l->word = w;
 

@@ -390,8 +390,7 @@ module als_itr_sva (
   assert property (kick_apply |-> hold);
 
   a_kick_word :
-  assert property (kick_apply |=> int'(signed'(prop_s1)) == $past(kick_value) &&
-      int'(signed'(intg_s1)) == ($past(freq_hold) ? $past(kick_value) / 512 * 7 : 0));
+  assert property (kick_apply |=> int'(signed'(prop_s1)) == $past(kick_value) && intg_s1 == 26'd0);
 
   a_kick_after_estimate :
   assert property (kick_out |-> $past(kick_go) || $past(kick_go, 2) && !$past(kick_cancel));

@@ -187,11 +187,6 @@ module als_itr_loop (
   };
   wire signed [TERM_W-1:0] kick_term = (-kick_est) <<< ALS_TONE_KICK_SHIFT;
 
-  // A kick on a held frequency also moves I by 7/512 of each share, which spreads its phase over about
-  // one sector, the span over which a coasting loop gathered that phase.
-  wire signed [TERM_W-1:0] kick_freq = ((-kick_est) <<< (ALS_TONE_KICK_SHIFT - 6)) -
-      ((-kick_est) <<< (ALS_TONE_KICK_SHIFT - 9));
-
   reg signed [TERM_W-1:0] prop_s1;
   reg signed [TERM_W-1:0] intg_s1;
 
@@ -201,13 +196,7 @@ module als_itr_loop (
       intg_s1 <= {TERM_W{1'b0}};
     end else begin
       prop_s1 <= kick_apply ? kick_term : err_wide <<< kp;
-      if (kick_apply && freq_hold) begin
-        intg_s1 <= kick_freq;
-      end else if (acq_apply && freq_hold) begin
-        intg_s1 <= {TERM_W{1'b0}};
-      end else begin
-        intg_s1 <= intg_term;
-      end
+      intg_s1 <= acq_apply && freq_hold ? {TERM_W{1'b0}} : intg_term;
     end
   end
 

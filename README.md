@@ -31,7 +31,7 @@ header `sw/als_regs.h`.
 | unit | contents |
 |---|---|
 | als_eq | intake with saturation counts, four 12-tap FIRs with 10-bit coefficients in two banks, LMS every fourth cycle with a delay of 16 cycles and two main taps of F11 and F22 held, track-1 Mueller-Muller timing error |
-| als_itr | cubic Farrow interpolators on both readers, one to three track-2 samples per cycle, second-order loop with acquisition (delay 10) and tracking (delay 16) gain sets, an acquisition interval on every track-2 preamble, a preamble tone estimate that kicks the phase at the start of each interval and a crosstalk-free acquisition error (TONE), integrator with 8 fraction bits held within 2^-9 bit per bit and a fast and a slow tracking gear, a frequency hold for intervals on a locked loop whose kick also corrects the integrator (GEAR), 16 phase bins, slips with wrap hysteresis and a 64-bit guard after every slip, lock count with lock and loss thresholds |
+| als_itr | cubic Farrow interpolators on both readers, one to three track-2 samples per cycle, second-order loop with acquisition (delay 10) and tracking (delay 16) gain sets, an acquisition interval on every track-2 preamble, a preamble tone estimate that kicks the phase at the start of each interval and a crosstalk-free acquisition error (TONE), integrator with 8 fraction bits held within 2^-9 bit per bit and a fast and a slow tracking gear, a frequency hold for intervals on a locked loop (GEAR), 16 phase bins, slips with wrap hysteresis and a 64-bit guard after every slip, lock count with lock and loss thresholds |
 | als_frm | one-tap DFE decisions, with the cross-track part estimated from the track-1 decisions removed before the track-2 slicer and in the track-2 timing error, preamble and sync-mark detection per track, step former that pairs each step with the loop decision of its own bit and a track-2 sample queue and gives each step the early decisions of its bits, 512-record step FIFO, closing and padding steps, known-data intake with a per-sector discard count, LMS errors, track-2 timing error, first alignment FIFO |
 | als_det | windowed 16-state max-log-MAP with two engines, 64-step windows and 32-step warm-ups that start from the early decisions (WARM_PEN), slip steps with two branches per state, 12-bit modulo metrics with a carry-save ACS, 186 cycles from step in to LLR out; instantiated as pass 1 and pass 2 |
 | als_nnp | 20-8-8-8-8-2 perceptron in two fully unrolled lanes (736 multipliers), 8-bit weights and activations, 21-bit accumulators, 32-segment piecewise-linear tanh from a generated table, bank chosen per step, 21 cycles deep |
