@@ -55,6 +55,11 @@ module als_csr_tb;
   wire  [      5:0] csr_tone_thr;
   wire  [      4:0] csr_tone_len;
   wire  [      3:0] csr_tone_cross;
+  wire              csr_fhold;
+  wire              csr_burst_en;
+  wire  [      9:0] csr_burst_thr;
+  wire  [      7:0] csr_burst_len;
+  wire  [      7:0] csr_burst_max;
   /* verilator lint_on UNUSEDSIGNAL */
 
   als_csr dut (
@@ -84,6 +89,7 @@ module als_csr_tb;
       .csr_trk_ki_o    (csr_open_4[4]),
       .csr_trk_ki2_o   (csr_open_5),
       .csr_gear_len_o  (csr_open_10[4]),
+      .csr_fhold_o     (csr_fhold),
       .csr_acq_len_o   (csr_open_10[0]),
       .csr_preeq_o     (csr_preeq),
       .csr_lock_thr_o  (csr_open_8[0]),
@@ -95,6 +101,10 @@ module als_csr_tb;
       .csr_tone_thr_o  (csr_tone_thr),
       .csr_tone_len_o  (csr_tone_len),
       .csr_tone_cross_o(csr_tone_cross),
+      .csr_burst_en_o  (csr_burst_en),
+      .csr_burst_thr_o (csr_burst_thr),
+      .csr_burst_len_o (csr_burst_len),
+      .csr_burst_max_o (csr_burst_max),
       .csr_pre_det_o   (csr_open_10[1]),
       .csr_sync_win_o  (csr_open_10[2]),
       .csr_sync_tol_o  (csr_sync_tol),
@@ -111,6 +121,7 @@ module als_csr_tb;
       .csr_nns0_o      (csr_nns[0]),
       .csr_nns1_o      (csr_nns[1]),
       .itr_lock_i      (1'b0),
+      .itr_burst_i     (1'b0),
       .frm_fs1_i       (2'd0),
       .frm_fs2_i       (2'd0),
       .frm_busy_i      (1'b0),
