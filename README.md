@@ -31,7 +31,7 @@ header `sw/als_regs.h`.
 | unit | contents |
 |---|---|
 | als_eq | intake with saturation counts, four 12-tap FIRs with 10-bit coefficients in two banks, LMS every fourth cycle with a delay of 16 cycles and two main taps of F11 and F22 held, track-1 Mueller-Muller timing error |
-| als_itr | cubic Farrow interpolators on both readers, one to three track-2 samples per cycle, second-order loop with acquisition (delay 10) and tracking (delay 16) gain sets, an acquisition interval on every track-2 preamble, a preamble tone estimate that kicks the phase at the start of each interval and a crosstalk-free acquisition error (TONE), integrator with 8 fraction bits held within 2^-9 bit per bit and a fast and a slow tracking gear, a frequency hold for intervals on a locked loop (GEAR), 16 phase bins, slips with wrap hysteresis and a 64-bit guard after every slip, lock count with lock and loss thresholds |
+| als_itr | cubic Farrow interpolators on both readers, one to three track-2 samples per cycle, second-order loop with acquisition (delay 10) and tracking (delay 16) gain sets, an acquisition interval on every track-2 preamble, a preamble tone estimate that kicks the phase at the start of each interval and a crosstalk-free acquisition error (TONE), integrator with 8 fraction bits held within 2^-9 bit per bit and a fast and a slow tracking gear, a frequency hold for intervals on a locked loop (GEAR), a burst hold that lets the loop coast through bursts of large tracking errors (BURST, HOLDCNT), gain fields clamped on write to their stable ranges, 16 phase bins, slips with wrap hysteresis and a 64-bit guard after every slip, lock count with lock and loss thresholds |
 | als_frm | one-tap DFE decisions, with the cross-track part estimated from the track-1 decisions removed before the track-2 slicer and in the track-2 timing error, preamble and sync-mark detection per track, step former that pairs each step with the loop decision of its own bit and a track-2 sample queue and gives each step the early decisions of its bits, 512-record step FIFO, closing and padding steps, known-data intake with a per-sector discard count, LMS errors, track-2 timing error, first alignment FIFO |
 | als_det | windowed 16-state max-log-MAP with two engines, 64-step windows and 32-step warm-ups that start from the early decisions (WARM_PEN), slip steps with two branches per state, 12-bit modulo metrics with a carry-save ACS, 186 cycles from step in to LLR out; instantiated as pass 1 and pass 2 |
 | als_nnp | 20-8-8-8-8-2 perceptron in two fully unrolled lanes (736 multipliers), 8-bit weights and activations, 21-bit accumulators, 32-segment piecewise-linear tanh from a generated table, bank chosen per step, 21 cycles deep |
@@ -90,34 +90,36 @@ bits with the written ones.
 | reads up to the read-length limit | 16 full sectors in one read, then two one-sector reads, 663,552 bits per track at each offset, 0 bit errors, every written bit delivered once and in order: +5x10^-4 with 335 track-2 slips, -5x10^-4 with 340 track-1 slips, +2x10^-4 | `make test-top` (`reads_limit`, `reads_limit_neg`, `reads_limit_std`) |
 | latency of every LLR from its own sample to the port, LATENCY 590 | largest per track: +5x10^-4 590 (track 1) and 600 (track 2), -5x10^-4 590 and 590, over 663,552 LLRs per track each, against the limit of 600 | `make latency-hist` |
 | back-to-back reads at the minimum read-gate gap | six reads of 2,000 data bits with gaps of 51 cycles; two reads of 16 full sectors and one of one sector at +5x10^-4, each after the minimum gap, 0 bit errors, no late or overrun bit | `make test-top` (`reads_min_gap`), `make test-slip` (`reads_limit_gap`) |
-| a read past the limit | 28 full sectors in one read at +5x10^-4, then one sector: late track-1 beats, the step FIFO overruns in the 27th sector of both tracks, which ends truncated with tlast on the last bit of the overrunning cycle, the rest of the read is dropped and the next read is delivered whole; every beat, tlast, departure cycle, pass-1 step and sticky bit equals the model's, which times each pass by the window start rule of the architecture manual ; one read holding 338 track-2 slips, one past the limit at its issue parity: the first late track-1 beat comes after the 338th slip, 372 late beats, every departure equal to the model's | `make test-slip` (`read_past_limit`, `read_late`, `read_over_budget`) |
+| a read past the limit | 28 full sectors in one read at +5x10^-4, then one sector: late track-1 beats, the step FIFO overruns in the 27th sector of both tracks, which ends truncated with tlast on the last bit of the overrunning cycle, the rest of the read is dropped and the next read is delivered whole; every beat, tlast, departure cycle, pass-1 step and sticky bit equals the model's, which times each pass by the window start rule of the architecture manual ; one read holding 338 track-2 slips, one past the limit at its issue parity: the first late track-1 beat comes after the 338th slip, 368 late beats, every departure equal to the model's | `make test-slip` (`read_past_limit`, `read_late`, `read_over_budget`) |
 | a read at exactly the read-length limit | one read of full sectors and a shorter last one holding exactly 320 track-2 slips at +5x10^-4, then one sector after a 210-cycle gap: 666,747 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, no late or overrun bit, largest LLR latency 590 and 600; the same with exactly 320 track-1 slips at -5x10^-4 and a 50-cycle gap: 667,387 and 667,066 LLRs, 0 bit errors, every beat at its due cycle, largest LLR latency 590 and 590 | `make test-slip` (`read_at_limit`, `read_at_limit_neg`) |
 | track-2 lock, 45 first-sector reads with default noise (24 from random phases on 12 seeds at each of +5x10^-4 and -5x10^-4, 21 from set start errors of 0 to 0.875 bit, exactly 0.5 among them) and nine three-sector reads (seeds 61, 77 and 79 among them) | worst lock time 262 bits against 400, worst steady RMS phase error 0.0260 bit against 0.04, later sectors locked from their first preamble bit, no fall of T2_LOCK after its first rise in any of the 54 reads | `make lock` |
 | lock from phase errors near half a bit, bit-exact model | read starts and track-2 phase steps at bit 16 of a second preamble, errors 0.375 to 0.625 bit, 32 seeds each at +5x10^-4 and -5x10^-4 (640 reads): no read over 400 bits, worst lock 206 bits, worst steady RMS 0.0327 bit (209 bits and 0.0343 bit without the frequency hold); without the tone estimate and the hold 6 of the 640 took more than 400 bits (worst 608) | `make loop-hangup` |
-| loop gain ranges, bit-exact model | 10 corners of the LOOP and GEAR ranges (every field at its largest, each alone at its largest, integral fields largest with proportional fields smallest, every field smallest, two of them with ACQ_LEN 184, one with GEAR_LEN 0), each on the 24 three-sector reads of `make loop-lock` and 32 half-bit starts and steps: worst lock 218 bits (first sector) and 231 (later), worst steady RMS 0.0304 bit, no fall of T2_LOCK; half-bit reads worst lock 165 bits, worst RMS 0.0389 bit | `make loop-gains` |
-| reacquisition | three full sectors at zero noise, track 2 delayed by half a bit from bit 16 of the third preamble: the third sector within 0.1 bit of the true phase from preamble bit 77 at +5x10^-4 and at -5x10^-4 (243 and 223 before the tone estimate), 0 bit errors | `make test-top` (`reacq_pos`, `reacq_neg`) |
+| loop gain ranges, bit-exact model, on the design before the frequency hold | 10 corners of the LOOP and GEAR ranges (every field at its largest, each alone at its largest, integral fields largest with proportional fields smallest, every field smallest, two of them with ACQ_LEN 184, one with GEAR_LEN 0), each on the 24 three-sector reads of `make loop-lock` and 32 half-bit starts and steps: worst lock 218 bits (first sector) and 231 (later), worst steady RMS 0.0304 bit, no fall of T2_LOCK; half-bit reads worst lock 165 bits, worst RMS 0.0389 bit; with every field written all ones, `acq_max_gain_top` delivers both sectors with 0 bit errors and no late beat | `make loop-gains`, `make test-top` (`acq_max_gain_top`) |
+| reacquisition | three full sectors at zero noise, track 2 delayed by half a bit from bit 16 of the third preamble: the third sector within 0.1 bit of the true phase from preamble bit 77 at +5x10^-4 and at -5x10^-4, 0 bit errors | `make test-top` (`reacq_pos`, `reacq_neg`) |
 | lock loss | a half-bit track-2 step at bit 300 of the second preamble with default noise: T2_LOCK falls 86 and 85 bits after the step at +5x10^-4 and -5x10^-4, LOCKLOSS set at the next mark | `make test-top` (`lock_loss_pos`, `lock_loss_neg`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
-| long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: with the runs on track 1 (`long_runs_t2`) every bit of both tracks is right in both passes and every port LLR has the sign of its pass-2 LLR; with the 1010 on track 2 (`long_runs_t1`) every track-2 bit is right in pass 1 and 30 are wrong in pass 2 (4,030 and 6,323 without the frequency hold, known issues); the bit-exact model with the warm-ups from the early decisions loses no bit where the loop's phase error is below half a bit | `make test-top` (`long_runs_t1`, `long_runs_t2`), `make twin-alltrans` |
-| loop integrator, the `make lock` seeds in three-sector reads and the zero-noise reads of `all_transition`, `long_runs_t1` and `long_runs_t2` | error against the offset: first preamble ends RMS 1.26x10^-4, worst 2.16x10^-4; later preamble ends RMS 3.8x10^-6, worst 1.13x10^-5 (6.9x10^-5 and 1.58x10^-4 without the frequency hold); data field ends RMS 1.8x10^-6, worst 4.5x10^-6 bit per bit; at zero noise, 64 bits into each 1010 data field, the first field of each read coasts 209 to 221 units (2^-24 bit per bit) off and the second 23 to 35 (332 to 409 without the hold), against the 114 units (6.8x10^-6) that a 1010 data field needs to coast | `make loop-freq` (fails on the first data fields) |
+| reader-noise bursts at the track-2 wrap | zero noise at +5x10^-4 with reader noise of sigma 40 (`wrap_noise_burst`) and sigma 10 (`wrap_noise_burst_low`) on 320 samples while track 2's phase crosses the wrap: one and three burst holds, no extra slip, every bit outside the spared span right, every beat on time; in the model, no hold on the 24 three-sector lock reads and the three reads of `make ber` (largest decaying sum 797 against the threshold of 896) and no slip change on ten seeds of each burst | `make test-top` (`wrap_noise_burst`, `wrap_noise_burst_low`), `make loop-burst` |
+| long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: with the runs on track 2 (`long_runs_t2`) every bit of both tracks is right in both passes and every port LLR has the sign of its pass-2 LLR; with the 1010 on track 2 (`long_runs_t1`) pass 1 decides 0 and 512 track-2 bits of the two sectors wrong and pass 2 158 and 1,656, where the twin on the true phase gets 0 and 0 in pass 1 (known issues) | `make test-top` (`long_runs_t1`, `long_runs_t2`), `make twin-alltrans` |
+| loop integrator, the `make lock` seeds in three-sector reads and the zero-noise reads of `all_transition`, `long_runs_t1` and `long_runs_t2` | error against the offset: first preamble ends RMS 1.26x10^-4, worst 2.16x10^-4; later preamble ends RMS 3.8x10^-6 (64 units of 2^-24 bit per bit), worst 1.13x10^-5, against 6.9x10^-5 RMS before the frequency hold; data field ends RMS 1.8x10^-6, worst 4.5x10^-6; at zero noise the 1010 fields coast on +209 to +221 units (bit 64 of the first field) and +230 and +240 (second field), against the 114 units (6.8x10^-6) that a 1010 field needs | `make loop-freq` (fails on the 1010 fields) |
 | bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`) |
 | capture SRAM | 4,096 steps with slip steps captured at +5x10^-4 and read back against the model, CAPPOS against the model, and with WARM_PEN 0 pass 1 repeated from the records and CAPPOS equal to the model's pass-1 LLRs on 3,968 steps; on 1010 data windows moved by 32 steps change 3,228 of them; a capture armed in mid-sector and carried over a short read; at the csr level every word of 12 captures on plain arrays and on the macro models | `make test-top` (`capture_slip`, `capture_rearm`, `capture_1010`), `make test-csr` |
 | sticky bits, counters and APB errors | every STICKY bit set by its event and cleared alone by W1C, counters saturating at 65,535 and cleared alone, every PSLVERR case | `make test-top` (`regs`, `sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`) |
 | reset | reset in mid-sector, outputs low through the reset and its synchronizer, a write held through the reset has no effect, the first access after the release completes, the next sector bit-exact | `make test-top` (`reset_sector`, `reset_traffic`) |
 | known data | underruns on either track, a missed sync mark, a read aborted 8 bits before a sector's end and the sector retried with every known bit valid and right, a sector counted while a missed sector's first beat is still to come, and the count cleared at a read's end | `make test-top` (`kd_underrun`, `kd_underrun_t1`, `lms_kd_miss`, `kd_retry`, `kd_miss_pending`, `kd_count_reset`) |
-| noise cancellation, pass-2 over pass-1 errors | track 1: 599/1,359 (0.441), 323/1,023 (0.316), 247/897 (0.275); track 2: 1,142/1,772 (0.644), 711/1,407 (0.505), 521/1,246 (0.418) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
-| fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 599/600 (-0.2%), 323/348 (-7.2%), 247/243 (+1.6%); track 2: 1,142/1,118 (+2.1%), 711/683 (+4.1%), 521/528 (-1.3%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` |
+| noise cancellation, pass-2 over pass-1 errors | track 1: 579/1,357 (0.427), 304/1,021 (0.298), 232/897 (0.259); track 2: 1,187/1,768 (0.671), 715/1,408 (0.508), 479/1,237 (0.387) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
+| fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 579/581 (-0.3%), 304/323 (-5.9%), 232/223 (+4.0%); track 2: 1,187/1,183 (+0.3%), 715/736 (-2.9%), 479/495 (-3.2%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` |
+| detector settings of `make ber` | BM_SHIFT 3 with WARM_PEN 48 and the bank's LLR_SHIFT raised by one: ratios 0.464/0.660, 0.333/0.500, 0.263/0.419 (track 1/track 2), RTL against twin within -2.9% and +5.5%; WARM_PEN 24 and 48 give the same counts at BM_SHIFT 4; on the bank before its last training | `make ber TOP_PLUSARGS=...` (`+bm_shift`, `+warm_pen`) |
 | noise predictor | 19 of 19 own tests, 21 cycles from the window move to the output | `make test-nnp` |
 | detector pass | 13 of 13 own tests (`warm_start` among them, 1010 data that the samples cannot tell from 0101), 186 or 187 cycles from step in to LLR out at full arrival, by the window start rule of the architecture manual | `make test-det` |
-| timing loop | 396,000 intake cycles with TONE drawn per case (reset value, EN 0, LEN 0 and random fields), GEAR at its reset value, outputs and the loop word of every read cycle after the first against the model, 0 mismatches; `acq_max_gain` (every gain at 15), `tone_restart` (framing starts near tone blocks) and `lock_rule_tone` alone, 0 mismatches | `make test-itr` |
-| reference model self-test | 2,092 checks, 0 failures, among them the slip spacing on free loop words and on a full-scale tone at every gain 15, the gear rule and the tone estimate against separate implementations, and WARM_PEN 0 against the earlier detector | `make test-model` |
+| timing loop | 492,000 intake cycles in 80 cases with TONE and GEAR drawn per case (FHOLD both ways, ACQ_LEN 4 and 7 among them) and bursts of large tracking errors over read ends and starts, outputs and the loop word of every read cycle after the first against the model, 0 mismatches; `acq_max_gain` (every gain at 15 on the ports), `tone_restart` (framing starts near tone blocks) and `lock_rule_tone` alone, 0 mismatches | `make test-itr` |
+| reference model self-test | 2,097 checks, 0 failures, among them the slip spacing on free loop words and on a full-scale tone at every gain 15, the gear rule with the frequency hold and the tone estimate against separate implementations, the clamped gain fields, and WARM_PEN 0 against the earlier detector | `make test-model` |
 | formal proofs at reduced sizes | alignment FIFO, step FIFO, output stream, bank ownership, LMS window bank and LMS coefficient bank proved unbounded (abc pdr, k-induction); slip spacing of at least 64 track-1 bits, one slip per cycle, the sample step and the phase range of the NCO proved unbounded (k-induction) for every loop word; LMS updates of both banks and slips exactly 64 bits apart reached (covers, depth 60 and 48); 9 of 9 (`doc/formal.rst`) | `make formal` |
 | coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,419 of 1,444 (98.3%), branches 968 of 974 (99.4%), against 90%; 67 of 67 cover points hit | `make coverage` |
 | mutants, deliberate test bugs applied to copies | 32 rows: 23 killed, 7 proved equivalent (M18, M21, M22, M23, M30, M33, M35), 2 waived with reasons (M4, M27); M16 and M17 left the table with their lines | `make mutants-ci`, `make mutant-proofs` |
-| synthesis of units alone (ports of a unit top at 200 ps), slow corner before placement, on the RTL before the loop, cross-track, due-rule, capture and known-data changes listed above, except where said | als_out 76,894 cells +510.3 ps, als_out_stream 39,736 +697.7 ps, als_itr 32,819 +209.0 ps, als_frm 66,473 +477.5 ps, als_csr 43,881 +796.6 ps, als_eq 112,338 +267.5 ps, als_eq_fir at 8 bits 15,616 +546.0 ps, als_det_unit 97,602 +334.8 ps, als_det_llr 20,114 +575.6 ps, als_nnp 451,227 +530.8 ps; als_frm with the cross-track term 82,335 cells +58.6 ps; on the final RTL: als_itr with the slip guard, the gears and the tone estimate 37,555 cells +235.1 ps (worst path from the tracking error to the integrator term), als_frm with the early decisions in the step records 39,256 cells +86.6 ps, als_itr_nco alone with the slip guard +841.0 ps; on commit 1f064c8: als_out 79,845 cells 10,907.7 um2 +565.9 ps, als_csr 44,479 cells 12,497.5 um2 +833.3 ps, and als_eq 112,338 cells 14,343.3 um2 +267.5 ps, als_frm 39,256 cells 7,081.7 um2 +86.6 ps and als_itr 37,555 cells 4,685.7 um2 +235.1 ps unchanged; one unit at a time on a shared machine, 5 min 24 s (als_frm) to 39 min 44 s (als_eq) and at most 1.1 GB resident | `make synth SYNTH_TOP=<unit>` |
+| synthesis of units alone (ports of a unit top at 200 ps), slow corner before placement | on the final RTL: als_itr 36,949 cells, 4,626.7 um2, +101.1 ps (worst path from the tracking error through the burst decision to the integrator term), als_frm 39,256 cells, 7,081.7 um2, +86.6 ps, als_out 79,845 cells, 10,907.7 um2, +565.9 ps, als_eq 112,338 cells, 14,343.3 um2, +267.5 ps; als_csr 44,479 cells, 12,497.5 um2, +833.3 ps before the gain clamps and the GEAR and BURST fields; on earlier RTL: als_out_stream 39,736 cells +697.7 ps, als_eq_fir at 8 bits 15,616 +546.0 ps, als_det_unit 97,602 +334.8 ps, als_det_llr 20,114 +575.6 ps, als_nnp 451,227 +530.8 ps, als_itr_nco alone with the slip guard +841.0 ps; one unit at a time, 4 min 32 s (als_itr) to 39 min 44 s (als_eq), at most 1.1 GB resident | `make synth SYNTH_TOP=<unit>` |
 | synthesis of the full block with both passes and the noise predictor, before the capture SRAM and the split of the predictor's adder trees | 1,918,299 cells, 254,341 um2, worst setup slack +73.7 ps at the slow corner before placement, no negative slack; worst per unit: u_nnp +73.7 ps (product to adder-tree register), u_det2 +82.2 ps and u_det1 +87.2 ps (branch metric to ACS), u_eq +90.9 ps (LMS update), u_itr +109.8 ps (phase register), u_out +115.8 ps, u_frm +270.4 ps; 3 h 41 min on one core, 13.2 GB peak memory | `make synth` |
-| layout of als_out sub-units, WC and BC with reset timing, before the due-rule change and the spill flag of als_out_pack | als_out_scale (one of four, 800 cells): setup +576.0 / +1,106.8 ps, hold +32.8 / +39.7 ps; als_out_pack (one of two, 522 cells): setup +1,112.3 / +1,346.0 ps, hold +6.2 / +25.7 ps, recovery +1,440.4 / +1,498.7 ps, removal +21.8 / +33.3 ps; every net routed, 0 router DRC violations | `make pnr PNR_TOP=als_out_scale`, `make pnr PNR_TOP=als_out_pack` |
-| unit netlists in the top level, on commit 1f064c8 | the synthesized netlists of als_out (`zero_noise`), als_itr (`reads`), als_frm (`reads`), als_csr (`regs`) and als_eq (`reads`), each in place of its RTL, pass | `make netlist-test` |
+| layout of sub-units by the stock flow at 1,739 ps, WC and BC with reset timing | on the final RTL: als_eq_fir (one of four track-2 FIRs, 8-bit samples, 15,642 cells, 1,947.2 um2): setup +558.9 / +1,097.5 ps, hold +32.6 / +25.4 ps, no reset pins; als_det_llr (the LLR stage of a pass, 7-bit tag, 21,837 cells, 2,613.9 um2): setup +306.7 / +947.5 ps, hold +42.4 / +26.8 ps, recovery +1,458.8 / +1,517.3 ps, removal +44.9 / +32.0 ps on 60 reset pins; 1 h 13 min and 1 h 27 min with 3 cores, 5.1 and 6.8 GB peak; before the due-rule change and the spill flag of als_out_pack: als_out_scale (one of four, 800 cells): setup +576.0 / +1,106.8 ps, hold +32.8 / +39.7 ps; als_out_pack (one of two, 522 cells): setup +1,112.3 / +1,346.0 ps, hold +6.2 / +25.7 ps, recovery +1,440.4 / +1,498.7 ps, removal +21.8 / +33.3 ps; every net routed and 0 router DRC violations in all four | `make pnr PNR_TOP=als_eq_fir`, `als_det_llr`, `als_out_scale`, `als_out_pack` |
+| unit netlists in the top level, on commit 1f064c8 (before the burst hold, the frequency hold and the gain clamps, which change als_itr and als_csr) | the synthesized netlists of als_out (`zero_noise`), als_itr (`reads`), als_frm (`reads`), als_csr (`regs`) and als_eq (`reads`), each in place of its RTL, pass | `make netlist-test` |
 | unit netlists from X, on the same RTL | als_out, als_itr, als_frm, als_csr and als_eq netlists in Icarus with the RTL of the other units, every register from X: the nine control outputs and both streams' tkeep known from the second reset cycle to 400 cycles after the release | `make netlist-reset` |
 | full `.ci/run` on a clean clone with an empty HOME | lint, test (58 top-level tests, 53 pass, 5 known failures; test-itr with one known failure), elab, formal (9 of 9 proved or reached), mutants-ci (32 rows, 23 killed, 7 proved equivalent, 2 waived) and coverage passed in 31 min 40 s on 8 cores, on the design of this README before its last edits of figures and known issues | `.ci/run` |
 
@@ -138,34 +140,33 @@ of a read only.
 
 ## Known issues
 
-- `all_transition` (two sectors of 1010 on both tracks at +2x10^-4, zero noise): pass 1 decides every
-  track-2 bit right, but 3,963 of 73,728 are wrong at the port (2,299 and 1,664 in the two sectors), in the
-  model as in the RTL. Those of the second sector lie where the loop's phase error is below 1/8 bit, so
-  the pass-2 noise estimate on this pattern is at fault there, and the twin's float perceptron is no
-  reference for it. The first data field of a read still coasts on an integrator 209 to 221 units
-  (2^-24 bit per bit) off, against 114, because the fast gear is still following the tracking errors of
-  the preamble's end at the sync mark (`make loop-freq`, which fails on those fields). With the frequency
-  hold the second field coasts on 23 to 35 units. Before the hold 5,630 bits were wrong in pass 1 and
-  10,630 at the port, and before the warm-ups from the early decisions 33,872 at the port.
-- `long_runs_t1`: pass 1 gets every track-2 bit right, and 30 bits at the end of the first sector are
-  wrong in pass 2 that the twin decides right, where the first field's phase error reaches 0.45 bit
-  (4,030 and 6,323 before the hold, 39,667 and 32,082 before the warm-ups). `long_runs_t2` passes.
-- `all_transition_lms` starts taps 7 to 10 of F12 and F22 20 away from the fit and passed before the
-  preamble tone estimate was merged. With it, the track-2 loop sits elsewhere on this 1010 read, and taps
-  8 and 10 of F12 and F22 do not end nearer the fit. With the frequency hold none of them moves, and
-  14,922 track-2 bits are wrong at the port (10,163 before). Every coefficient still equals the
-  model's. Not analysed.
-- `wrap_noise_burst` (reader noise of sigma 40 codes on 320 samples while track 2's phase crosses the wrap
-  at +5x10^-4): the loop takes two extra track-2 slips, all at least 64 bits apart, so track 2 repeats
-  two bits and 12,350 later bits of the sector are wrong, in the model as in the RTL. In a model replay a
-  burst of sigma 10 already adds a slip. Every written bit is not delivered exactly once under such a
-  burst.
-- The kick's correction of the integrator assumes a coast of one sector. A 1010 run shorter than the
-  data field that ends at the next preamble is corrected in part, and a coast whose phase ends more than
-  half a bit off gets a correction of the wrong sign. Only full-field coasts at +2x10^-4 were run.
-- The perceptron was not trained again after the loop changes (slip guard, gears, tone estimate). The
-  warm-up rule left the pass-1 LLRs of the training seeds unchanged in the model, but the loop changes
-  were not checked that way. `make ber` meets both targets with the committed bank.
+- `all_transition` (two sectors of 1010 on both tracks at +2x10^-4, zero noise): pass 1 decides 0 and
+  576 track-2 bits of the two sectors wrong and the port 1,822 and 2,836, in the model as in the RTL. The
+  double-precision twin on the true phase gets 0 and 0 wrong in pass 1 (`make twin-alltrans`) and 8,457
+  and 10,267 in pass 2, where its float perceptron is no reference for this pattern. The first data field
+  of a read coasts on an integrator 221 units (2^-24 bit per bit) off, against the 114 that a 1010 field
+  needs, because the fast gear is still following the tracking errors of the preamble's end when the sync
+  mark's errors are applied (`make loop-freq`, which fails on these fields). The frequency hold keeps that
+  value into the second field, whose phase passes half a bit. A correction of the integrator by the tone
+  kick fixed the second field at +2x10^-4 but took phase steps at a preamble for coasts (design review N1,
+  N2) and was removed. The pass-2 noise estimate turns further bits of this pattern in both sectors. Before
+  this design 5,630 bits were wrong in pass 1 and 10,630 at the port, and before the warm-ups from the
+  early decisions 33,872 at the port. 1010 reads at other offsets were not run at the top level. In the
+  model the first field at -2x10^-4 and plus or minus 5x10^-4 coasts on 699 to 1,241 units and loses bits
+  in both fields.
+- `long_runs_t1`: pass 1 decides 0 and 512 track-2 bits of the 1010 read wrong and pass 2 158 and 1,656,
+  for the same reason, where the twin on the true phase gets 0 and 0 in pass 1 (8,761 and 6,618 in pass
+  2). `long_runs_t2` passes.
+- The burst hold cannot tell a burst from a real phase step. After a half-bit step in a preamble with
+  default noise, holds start on the large errors near half a bit, and the phase returns within 0.1 bit
+  1,161 to 1,481 bits after the step against 653 to 749 without the hold (`make loop-burst`, four seeds).
+  T2_LOCK still falls as before, because a held error counts as one outside LOCK_THR.
+- Acquisition errors are never held, so a burst over a preamble can take extra track-2 slips before the
+  mark and set LOCKLOSS for a sector whose bits all arrive (design review B2, model runs). The planned
+  top-level test of that case was not written.
+- `make ber` does not exercise WARM_PEN: its reads give the same counts at 24 and 48, because the
+  warm-ups converge on random data. A bank trained at BM_SHIFT 4 needs its LLR_SHIFT raised by one to run
+  at BM_SHIFT 3, or pass 2 is worse than pass 1 (ratios 1.0 to 1.3).
 - The capture records hold no early decisions, so firmware can repeat pass 1 from a capture only with
   WARM_PEN 0 (`capture_1010` runs so). Holding them would take 41-bit records and twice the capture
   macros.
@@ -179,8 +180,6 @@ of a read only.
 - The track-1 slicer has no cross-track term, because it would need track-2 decisions of the same or the
   next cycle. With the strong-crosstalk bank and default noise its early decisions were wrong on about 4%
   of bits in a twin probe outside the make targets.
-- Design review rows with planned runs not yet made: W1 (step records against the model on each kind of
-  read end) and W2 (`make ber` at two BM_SHIFT values with a nonzero WARM_PEN).
 - Known data: a count of 15 first beats to discard holds until the read ends. No test reaches that limit,
   which only the framing checker's assertions cover. The testbench's known-data driver drops its beats
   only at the gate fall of a planned read, not after the forced-gate bursts of `sat_counts` and
@@ -202,23 +201,24 @@ of a read only.
   lands, and the predictor's window have no proof.
 - `reset_traffic` spaces its reads 1,600 cycles apart, because reloading a bank with the perceptron after
   a reset takes about 1,400 cycles of APB writes.
-- Synthesis: the full-block figures come from `make synth` on an earlier design, before the capture SRAM,
-  the per-read known data, the split of the predictor's adder trees and every change listed above. A new
-  run of the block as it stood before those changes was started and had not left ABC mapping after 3 h 30
-  min on a shared machine, so it has no figures. A second run, on the design before the slip guard, the
-  gears, the warm-up rule and the tone estimate and with SYNTH_HIERARCHICAL=1 given in the environment
-  so that ABC maps each kept module alone, was stopped after 1 h 40 min with 21 modules mapped, because
-  each branch-metric unit took about ten minutes and it could not finish within the working time. It has
-  no figures either, and the flat setting of `syn/config.mk` is unchanged. The APB address path into the capture macros, placement,
-  hold, the fast corner and reset timing of the whole block have not been run. The unit figures time the
-  ports of a unit top at 200 ps instead of the block's 520 ps.
-- Layout: only als_out_scale and als_out_pack have been laid out. A layout of als_itr (32,819 cells) was
-  started but did not complete, so it has no figures. Not laid out: als_csr (43,881 cells) and
-  als_out_stream (39,736), to be laid out whole; als_det_llr (20,114), als_frm_lms and als_eq_fir
-  (15,616); als_det_unit (97,602), which needs a reduced size; and als_nnp_layer, not synthesized alone.
-  The runs of als_det_llr, als_frm_lms and als_eq_fir were stopped when shared memory fell under 2 GB.
-  `make netlist-test` takes a unit only, because the testbench compares pass-1 steps inside the top, and
-  the whole-block netlist has not been run in `make netlist-reset`. The netlists of als_det and als_nnp
-  have not been run in either test.
-- Release 1.0 has not been made: not every target was run again on the final design (`make synth` of the
-  block and `make pnr` of every unit), and the known issues above are open.
+- Synthesis of the whole block: the figures come from `make synth` on an earlier design, before the capture
+  SRAM, the per-read known data, the split of the predictor's adder trees and every loop change since. Two
+  later runs gave no figures. The first, on the flat setting of `syn/config.mk`, had not left ABC mapping
+  after 3 h 30 min on a shared machine. The second, with SYNTH_HIERARCHICAL=1 in the environment, was
+  stopped after 1 h 40 min with 21 kept modules mapped (about ten minutes per branch-metric unit). The
+  run takes about 4 hours and 13 GB on its own, so it could not share the machine with the layouts within
+  the working time. This miss stays open with the earlier figures as the best: 1,918,299 cells, +73.7 ps
+  before placement. The APB address path into the capture macros, placement, hold, the fast corner and
+  reset timing of the whole block have not been run. The unit figures time the ports of a unit top at 200
+  ps instead of the block's 520 ps.
+- Layout: als_eq_fir, als_det_llr, als_out_scale and als_out_pack have been laid out, the first two on the
+  final RTL. Not laid out: als_itr (36,949 cells), als_frm (39,256), als_csr (44,479) and als_out_stream
+  (39,736), to be laid out whole; als_frm_lms; als_det_unit (97,602), which needs a reduced size; and
+  als_nnp_layer, not synthesized alone. One layout of 15,000 to 22,000 cells took 1 h 13 min to 1 h 27
+  min with 3 cores here, and only one long flow runs at a time.
+- Netlist tests: `make netlist-test` takes a unit only, because the testbench compares pass-1 steps inside
+  the top, and the whole-block netlist has not been run in `make netlist-reset`. The netlists of als_det
+  and als_nnp have not been run in either test, and those of als_itr and als_csr were run on their RTL
+  before the burst hold, the frequency hold and the gain clamps.
+- Release 1.0 has not been made: `make synth` of the block and `make pnr` of every unit were not run on
+  the final design, and the known issues above are open.
