@@ -368,8 +368,9 @@ with ``e = e1`` and ``x = x1[n-1-i]`` or ``x2[n-1-i]`` for F11 and F21, and ``e 
 ``x = r1'[j-i]`` or ``r2'[j-i]`` for F12 and F22, and ``r = 2^(MU-1)`` (zero for ``MU = 0``). The
 rounding term keeps the taps from drifting upward. Taps 5 and 6 of F11 and of F22 are never adapted. They
 fix the equalizer delay, so that LMS and the timing loops cannot drift against each other. The update
-takes effect for intake cycle ``c + 16`` and later. LMS_EN is sampled when the error is formed, so errors
-already formed are applied after it is cleared.
+takes effect for intake cycle ``c + 16`` and later. The error of intake cycle ``c`` takes LMS_EN and LMS_KD
+as set by CTRL writes that complete up to cycle ``c + 15``, so errors formed before LMS_EN is cleared are
+still applied.
 
 Track-1 timing error
 ~~~~~~~~~~~~~~~~~~~~
@@ -919,8 +920,9 @@ one off the count, and the discard stops at a first beat that finds the count at
 not yet arrived, has no first beat of its own at the head, even where a first beat is there, and adds one to
 the count. A count of 15 no longer changes until the read ends, so every later beat of the read is discarded
 rather than given to the wrong sector. A first beat met after data bit 0 belongs to the next sector, so it
-stays at the head and the sector's missing bits count as an underrun. An underrun while known-data LMS is
-enabled sets the sticky underrun bit.
+stays at the head and the sector's missing bits count as an underrun. An underrun of a bit decided by a
+sample of intake cycle ``c`` sets the sticky underrun bit when LMS_EN and LMS_KD, as set by CTRL writes that
+complete up to cycle ``c + 15``, are both set.
 
 The alignment FIFO (512 x 18 bits) holds the two samples and the two early decisions of every issued
 step until pass 1 has delivered that step's LLRs, in order. From there they travel with the noise
@@ -1032,7 +1034,12 @@ leaves pass 2 fewer than 7 cycles before its due time is late: it leaves 7 cycle
 that is later, and sets the sticky late bit. A beat that has fallen due stays due however long the sink
 stalls.
 
-Each track has a 256-beat buffer besides the beat on the port and the one behind it. A beat is dropped
+Each track has a 256-beat buffer besides the beat on the port and the one behind it. A beat enters the
+buffer two cycles after its later bit leaves pass 2, and of two beats of a track that complete in one
+cycle the second enters a cycle later. Every beat waits in the buffer from its entry, also before it is
+due, so the sink stall that a stream survives shrinks as LATENCY grows. With the depths of the latency
+budget a stream at full rate holds about ``LATENCY - 419`` beats and survives a stall of about
+``675 - LATENCY`` cycles (85 at the default LATENCY). A beat is dropped
 when 256 beats wait at the start of its cycle, even if one leaves in that cycle. A dropped beat is
 counted and sets the sticky overflow bit. A beat with tlast that finds the buffer full is kept in a
 one-deep register instead and is not counted. While it is held, every later beat of the stream is dropped,
@@ -1047,7 +1054,9 @@ Registers and banks (als_csr)
 Two banks each hold the 48 FIR coefficients, the 2-D target, and the perceptron weights, biases and
 shifts. Each bank is active, draining or free. After reset bank 0 is active and bank 1 is free. Software
 writes only a free bank. The bank bit is attached to every sample at the intake and travels with it and
-with its step.
+with its step. A step carries the bank bit of the intake cycle of its stamp, also where its samples come
+from other intake cycles, and a y2 sample and its shaped decisions use the bank of the intake cycle that
+emits it.
 
 A swap written in cycle ``q`` is pending from cycle ``q + 1``. It waits while the other bank is still
 draining, and in both cycles of the access phase of an APB write addressed to the other bank, whatever its
@@ -1055,9 +1064,16 @@ response. The response is decided in the first cycle and the write takes effect 
 either cycle would let the write land in the bank that has just become active. Otherwise it is applied at
 the first cycle ``p`` at which the read gate is low, or at which both tracks' framing, as updated by the
 decisions of intake cycles up to ``p - 16``, is in idle or preamble. Samples of intake cycle ``p + 1`` and
-later carry the new bank bit. A swap therefore happens at once between reads and otherwise in a gap between
-the data fields of both tracks, so no sector of either track mixes banks. The old bank drains until the
+later carry the new bank bit. A swap therefore happens at once between reads, and within a read only where
+neither track is in sync or data, so no sector of either track mixes banks. Sync counts as in use because
+a framing in sync can find its mark within the 16 cycles by which the rule lags the samples. A framing
+leaves preamble for sync ``PRE_DET`` bits after its sector's end. Where every mark is found, both framings
+are therefore in idle or preamble at once within a read only at its start and where the two tracks'
+sector ends lie within about ``PRE_DET`` bits of each other. Otherwise a swap written in a read waits
+for the read gate to fall. The old bank drains until the
 first step carrying the new bank has left the last pass, or until the pipeline is empty, and is then free.
+After a swap applied in the cycle just before a read's first cycle, the read's first samples count as in
+the pipeline, so the old bank is free only once the read's first step has left pass 2.
 
 The capture SRAM sits on the issued steps of als_frm. The steps are registered on entry, the capture
 state and step count are updated from both lanes in the next cycle, and the resulting writes are
@@ -1193,7 +1209,8 @@ Errors, limits and reset
        gate falls, with the sticky overrun bit
    * - sink holds tready low past the output buffer
      - the overflow rule of als_out
-   * - known-data FIFO empty, or its head a first beat, when a bit after data bit 0 is needed
+   * - known-data FIFO empty when a bit is needed, data bit 0 included, where beats still being
+       discarded count as absent, or its head a first beat when a bit after data bit 0 is needed
      - the rest of the sector's known bits are invalid, sticky underrun bit
    * - read gate falls with known-data beats left
      - the beats are dropped, the next read starts with empty known-data FIFOs

@@ -150,8 +150,9 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - A swap requested between reads waited for the end of a track-1 data field, which a sync miss could
        delay forever, and a swap at track 1's sector end split a track-2 sector when the tracks were skewed.
      - serious
-     - A swap applies at once while the read gate is low, and otherwise only where both tracks are outside
-       their data fields.
+     - A swap applies at once while the read gate is low, and within a read only where the framing of both
+       tracks is in idle or preamble. Between sectors that needs the two tracks' sector ends within about
+       PRE_DET bits of each other, and otherwise the swap waits for the read gate to fall.
      - swap between reads in every top-level test's set-up; ``swap_skew`` top-level test (swaps requested
        in track 1's data field and between the two tracks' data ends at -5x10^-4)
    * - N3
