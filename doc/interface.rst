@@ -329,6 +329,56 @@ LOOP resets to 0x004B294D (ACQ_KP 13, ACQ_KI 4, TRK_KP 9, TRK_KI 2, ACQ_LEN 75) 
 0x00004000 (P0 0, P1 64, P2 0). The configuration registers must not change during a read or while its
 steps drain. Address bits 1:0 are ignored. Perceptron weights and biases read back sign-extended.
 
+READ_ACTIVE is set while the read gate is high and while als_frm, either pass, the noise predictor or
+als_out holds samples, steps or beats of a read. After a read it clears in the cycle after the later of two events: the
+read's last step leaves pass 2, and its last beat that is not dropped is accepted at the port. A read's
+samples reach als_frm 12 cycles after their intake cycle, so after a read shorter than 12 cycles
+READ_ACTIVE is also clear from the fall of the gate until 12 cycles after its rise.
+
+The sticky bits, the counters other than HOLDCNT and the framing states take their events in the cycles
+below. A W1C or WC write that completes in that cycle leaves the event in the register (section Where
+requests meet), and a read sees a sticky bit or count when its first access cycle comes later.
+STATUS.FRAME1 and FRAME2 are read directly, so a read whose first access cycle is that cycle sees the new
+state. Beats enter the output buffer as the architecture manual gives (section Output).
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - event
+     - cycle
+   * - SAT1, SAT2, SATCNT1, SATCNT2
+     - saturated sample taken in intake cycle ``c`` of a read
+     - ``c + 2``
+   * - GAP
+     - ``adc_valid_i`` low in intake cycle ``c`` of a read
+     - ``c + 2``
+   * - MISS1, MISS2, MISSCNT1, MISSCNT2
+     - sync window ended without a match by the decision on a sample of intake cycle ``c``
+     - ``c + 15``
+   * - TRUNC1, TRUNC2, OVERRUN
+     - read whose last intake cycle, or whose overrunning intake cycle, is ``c``
+     - ``c + 15``
+   * - UNDER1, UNDER2
+     - underrun of a bit decided by a sample of intake cycle ``c``
+     - ``c + 16``
+   * - LOCKLOSS
+     - track-2 mark found unlocked by the decision on a sample of intake cycle ``c``
+     - ``c + 16``
+   * - LATE1, LATE2
+     - late beat entering the output buffer in cycle ``e``, also a held tlast beat
+     - ``e + 1``
+   * - OVFL1, OVFL2, DROPCNT1, DROPCNT2
+     - beat dropped in cycle ``e``, in which it would have entered the output buffer
+     - ``e + 1``
+   * - ENDCNT1, ENDCNT2
+     - sector end reaching the output buffer in cycle ``e`` while a tlast beat is held
+     - ``e + 1``
+   * - STATUS.FRAME1, FRAME2
+     - framing move by the decision on a sample of intake cycle ``c``, to preamble at a read's first
+       intake cycle ``c``, and to idle after a read's last or overrunning intake cycle ``c``
+     - ``c + 16``
+
 Each loop gain field holds only the range in which the second-order track-2 loop is stable. A write
 stores a gain outside its range as the nearer end of the range, and the field reads back the stored value.
 
@@ -555,7 +605,9 @@ PSLVERR is returned for an unmapped address, a write with any of ``pstrb_i`` low
 is active or draining, a write to the capture window, and a capture read whose setup cycle finds CAP_DONE
 at 0. Partial writes are refused
 rather than merged because every register and bank word has fields that a byte lane would split. A write with an error has no effect, and a read with an error
-returns zero.
+returns zero. An access phase that the master holds through a reset is taken as a new access once the
+release has been synchronized. It completes in the cycle after intake cycle 0 with the response above, so a
+write without an error takes effect.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
