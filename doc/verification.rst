@@ -355,7 +355,7 @@ either lane hits it.
    * - ``error_returned``
      - PSLVERR is returned
    * - ``swap_between_reads``, ``swap_in_read``
-     - a swap is applied with the read gate low, or in a read between the data fields of both tracks
+     - a swap is applied with the read gate low, or in a read where both tracks' framings are in idle or preamble
    * - ``swap_written_while_pending``
      - SWAP is written while a swap is pending
    * - ``swap_waits_for_drain``
