@@ -4,7 +4,7 @@ CHAN_CFLAGS := -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Wextra -I$(CHAN_SRC)
 CHAN_LIBS := -lm
 CHAN_MODEL_C := $(wildcard $(CHAN_SRC)/als_model*.c)
 
-.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq loop-lock loop-hangup lms-alltrans loop-burst loop-gains
+.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq loop-lock loop-hangup lms-alltrans loop-burst loop-gains loop-late
 
 $(CHAN_BUILD):
 	mkdir -p $@
@@ -58,6 +58,18 @@ LOOP_GEAR_ARG = $(if $(LOOP_GEAR),gear=$(LOOP_GEAR)) $(if $(LOOP_TONE),tone=$(LO
 
 loop-freq: $(CHAN_BUILD)/run_twin
 	$(CHAN_BUILD)/run_twin loop-freq dv/tests/cases/bank_default.txt 3 $(LOOP_GEAR_ARG) $(LOCK_SEEDS) $(LOOP_RUNS)
+
+# reads that start 300 to 512 bits before track 1's mark, track 2 1010 from data bit 0 and its preamble 20 to 120
+# bits later, 7,000 cycles at zero noise without perceptron weights (seed:offset:start:delay:track 1 1010); fails on
+# any wrong data bit of either track
+LATE_READS := 1:2e-4:20:20:1 2:2e-4:66:20:0 3:2e-4:112:20:1 4:2e-4:212:20:0 5:2e-4:70:70:1 6:2e-4:116:70:0 \
+  7:2e-4:162:70:1 8:2e-4:212:70:0 9:2e-4:120:120:1 10:2e-4:166:120:0 11:2e-4:212:120:1 12:2e-4:212:120:0 \
+  13:-2e-4:20:20:1 14:-2e-4:66:20:0 15:-2e-4:112:20:1 16:-2e-4:212:20:0 17:-2e-4:70:70:1 18:-2e-4:116:70:0 \
+  19:-2e-4:162:70:1 20:-2e-4:212:70:0 21:-2e-4:120:120:1 22:-2e-4:166:120:0 23:-2e-4:212:120:1 \
+  24:-2e-4:212:120:0
+
+loop-late: $(CHAN_BUILD)/run_twin
+	$(CHAN_BUILD)/run_twin loop-late dv/tests/cases/bank_default.txt gain:51:5e-4 gain:71:-5e-4 $(LATE_READS)
 
 # lock from phase errors around the hang-up point, 32 seeds each at a read start and after a track-2 step at
 # bit 16 of the second preamble; LOOP_TONE sets the TONE register

@@ -985,6 +985,179 @@ static int run_loop_freq(int argc, char **argv) {
   return result;
 }
 
+/* A late read at zero noise: track 2 written 1010 from data bit 0, its preamble delay bits after track 1's, and a
+   read of 7,000 cycles that starts start bits into track 1's preamble, without perceptron weights. Per read the
+   integrator error at track 2's preamble end, mark, data bit 0 and data bit 64, the phase error at data bit 64 and
+   the wrong and first wrong data bits of each track and pass; fails on any wrong bit. A gain:seed:offset read
+   instead fits the tracking error against the phase error of its intake cycle over a read of one sector with the
+   default noise. */
+#define LATE_CYCLES 7000
+#define LATE_DELIVERED 13000
+
+static void late_run(void *m, struct media_read *rd, long cycles, int64_t *integ, double *phase, int *err, int *seen) {
+  als_model_t *model = (als_model_t *)m;
+  long c;
+  for (c = 0; c < cycles; c++) {
+    long k = 2 * c;
+    int gate = k >= rd->start && k < rd->stop;
+    als_mdl_cycle(m, 1, als_chan_sample(rd->chan, 1, k), als_chan_sample(rd->chan, 1, k + 1),
+                  als_chan_sample(rd->chan, 2, k), als_chan_sample(rd->chan, 2, k + 1), gate);
+    integ[c] = model->itr.loop.integ;
+    phase[c] = wrap((double)model->itr.loop.tau / 16777216.0 - als_chan_true_tau(rd->chan, k));
+    err[c] = model->itr.loop.trk_err;
+    seen[c] = model->itr.loop.trk_seen && gate;
+  }
+  als_mdl_flush(m);
+}
+
+static void *late_model(const char *bank) {
+  void *m = als_mdl_create();
+  long c;
+  if (load_bank_file(m, bank)) {
+    als_mdl_free(m);
+    return NULL;
+  }
+  als_mdl_apb_write(m, 0x0004, 4);
+  als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+  als_mdl_apb_write(m, 0x0034, loop_gear);
+  if (loop_word != ALS_LOOP_RESET) {
+    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+    als_mdl_apb_write(m, 0x0024, loop_word);
+  }
+  if (loop_tone != ALS_TONE_RESET) {
+    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+    als_mdl_apb_write(m, 0x0038, loop_tone);
+  }
+  for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+  return m;
+}
+
+static int run_loop_late(int argc, char **argv) {
+  int a, result = 0;
+  long worst_wrong = 0;
+  double worst_field = 0;
+  for (a = 1; a < argc; a++) {
+    int seed = 0, start = 0, delay = 0, t1_alt = 0, fit, t, pass, b;
+    double offset = 0, units[4];
+    struct media_read rd;
+    long cycles, c, i, where[4];
+    int64_t *integ;
+    double *phase;
+    int *err, *seen;
+    void *m;
+    if (gear_argument(argv[a])) continue;
+    rd.chan = NULL;
+    fit = sscanf(argv[a], "gain:%d:%lf", &seed, &offset) == 2;
+    if (fit) {
+      rd.chan = als_chan_create(seed);
+      als_chan_set(rd.chan, "t2_offset", offset);
+      als_chan_set(rd.chan, "t2_phase", lock_phase_of(seed));
+      for (t = 1; t <= 2; t++)
+        for (b = 0; b < 3; b++) als_chan_write_sector(rd.chan, t, PREAMBLE, SYNC_MARK, SECTOR_BITS, ALS_CHAN_RANDOM);
+      rd.start = READ_LEAD;
+      rd.stop = (media_sector_start(1) + 128) & ~1L;
+      cycles = rd.stop / 2 + 400;
+    } else if (sscanf(argv[a], "%d:%lf:%d:%d:%d", &seed, &offset, &start, &delay, &t1_alt) == 5) {
+      rd.chan = als_chan_create(seed);
+      als_chan_set(rd.chan, "noiseless", 1.0);
+      als_chan_set(rd.chan, "t2_offset", offset);
+      als_chan_set(rd.chan, "t2_phase", lock_phase_of(seed));
+      for (b = 0; b < delay; b++) als_chan_write_bit(rd.chan, 2, (int)((b * 2654435761u + (unsigned)seed) >> 31));
+      for (b = 0; b < 2; b++) {
+        als_chan_write_sector(rd.chan, 1, PREAMBLE, SYNC_MARK, SECTOR_BITS,
+                              t1_alt ? ALS_CHAN_ALL_TRANSITION : ALS_CHAN_RANDOM);
+        als_chan_write_sector(rd.chan, 2, PREAMBLE, SYNC_MARK, SECTOR_BITS, ALS_CHAN_ALL_TRANSITION);
+      }
+      rd.start = start & ~1L;
+      rd.stop = rd.start + 2 * LATE_CYCLES;
+      cycles = rd.stop / 2 + 400;
+    } else
+      return 2;
+    integ = calloc((size_t)cycles, sizeof(int64_t));
+    phase = calloc((size_t)cycles, sizeof(double));
+    err = calloc((size_t)cycles, sizeof(int));
+    seen = calloc((size_t)cycles, sizeof(int));
+    m = late_model(argv[0]);
+    if (!m) {
+      fprintf(stderr, "cannot read bank %s\n", argv[0]);
+      return 2;
+    }
+    late_run(m, &rd, cycles, integ, phase, err, seen);
+
+    if (fit) {
+      double sxy = 0, sxx = 0, sx = 0, sy = 0, n = 0, slope;
+      for (c = rd.start / 2 + 400; c < rd.stop / 2; c++) {
+        if (!seen[c]) continue;
+        sx += phase[c - 16];
+        sy += err[c];
+        sxx += phase[c - 16] * phase[c - 16];
+        sxy += phase[c - 16] * err[c];
+        n++;
+      }
+      slope = (n * sxy - sx * sy) / (n * sxx - sx * sx);
+      printf("gain seed %d offset %+.0e: %.0f tracking errors, phase error rms %.4f bit, slope %.1f per bit\n", seed,
+             offset, n, sqrt(sxx / n), slope);
+    } else {
+      struct step_list steps;
+      signed char *decision[2][2][RUNS_SECTORS];
+      long wrong[2][2] = {{0, 0}, {0, 0}}, first[2][2] = {{-1, -1}, {-1, -1}}, delivered[2] = {0, 0};
+      long track2_bit[4] = {delay + PREAMBLE - 1, delay + PREAMBLE, delay + HEADER_BITS, delay + HEADER_BITS + 64};
+      for (i = 0; i < 4; i++) {
+        where[i] = (long)ceil(als_chan_t2_instant(rd.chan, track2_bit[i])) / 2;
+        units[i] = ((double)integ[where[i]] / INTEGRATOR_UNIT - offset) * 16777216.0;
+      }
+      for (pass = 0; pass < 2; pass++) {
+        for (t = 0; t < 2; t++)
+          for (b = 0; b < RUNS_SECTORS; b++) {
+            decision[pass][t][b] = malloc(SECTOR_BITS);
+            memset(decision[pass][t][b], -1, SECTOR_BITS);
+          }
+        model_steps(m, pass + 1, &steps);
+        step_decisions(&steps, decision[pass]);
+        free_steps(&steps);
+        for (t = 0; t < 2; t++)
+          for (b = 0; b < SECTOR_BITS; b++) {
+            int written = als_chan_bit(rd.chan, t + 1, (t ? delay : 0) + HEADER_BITS + b);
+            if (decision[pass][t][0][b] < 0) continue;
+            if (!pass) delivered[t]++;
+            if (decision[pass][t][0][b] != written) {
+              if (first[pass][t] < 0) first[pass][t] = b;
+              wrong[pass][t]++;
+            }
+          }
+      }
+      printf("late seed %d offset %+.0e start %d delay %d track 1 %s: integrator error %+.0f at preamble end, %+.0f at "
+             "mark, %+.0f at data bit 0, %+.0f at bit 64; phase error %+.3f bit at bit 64, %+.3f at the read end (modulo one bit); "
+             "track 2 %ld of %ld wrong (first %ld), pass 2 %ld (first %ld); track 1 %ld of %ld, pass 2 %ld\n",
+             seed, offset, start, delay, t1_alt ? "1010" : "random", units[0], units[1], units[2], units[3],
+             phase[where[3]], phase[rd.stop / 2 - 1], wrong[0][1], delivered[1], first[0][1], wrong[1][1], first[1][1],
+             wrong[0][0], delivered[0], wrong[1][0]);
+      for (i = 2; i < 4; i++)
+        if (fabs(units[i]) > fabs(worst_field)) worst_field = units[i];
+      for (pass = 0; pass < 2; pass++)
+        for (t = 0; t < 2; t++) {
+          if (wrong[pass][t] > worst_wrong) worst_wrong = wrong[pass][t];
+          for (b = 0; b < RUNS_SECTORS; b++) free(decision[pass][t][b]);
+        }
+      if (wrong[0][0] || wrong[0][1] || wrong[1][0] || wrong[1][1]) result = 1;
+      if (delivered[0] < LATE_DELIVERED || delivered[1] < LATE_DELIVERED) {
+        printf("late seed %d: fewer than %d data bits delivered on a track\n", seed, LATE_DELIVERED);
+        result = 1;
+      }
+    }
+    fflush(stdout);
+    free(integ);
+    free(phase);
+    free(err);
+    free(seen);
+    als_mdl_free(m);
+    als_chan_free(rd.chan);
+  }
+  printf("late reads: most wrong bits of a track %ld, worst integrator error at data bit 0 or 64 %+.0f units\n",
+         worst_wrong, worst_field);
+  return result;
+}
+
 /* The figures of make lock on the bit-exact model, for reads of full sectors with the default noise: the lock
    time of every sector, the rms phase error from bit 400 to the end of a lock_pos read, and the falls of
    T2_LOCK after its first rise; fails when any of them misses its limit */
@@ -1562,6 +1735,7 @@ int main(int argc, char **argv) {
                     "       run_twin media-ber-model nn-bank-file bank-file nn-file sectors seed:snr-db ... |\n"
                     "       run_twin alltrans bank-file nn-bank-file nn-file seed:runs-track[:offset] ... |\n"
                     "       run_twin loop-freq bank-file sectors seed:offset ... |\n"
+                    "       run_twin loop-late bank-file seed:offset:start:delay:track-1-1010|gain:seed:offset ... |\n"
                     "       run_twin loop-lock bank-file sectors seed:offset ... |\n"
                     "       run_twin loop-hangup bank-file start|reacq first-seed seeds offset error [reg=a:v] |\n"
                     "       run_twin lms bank-file nn-bank-file seed:random ... |\n"
@@ -1574,6 +1748,7 @@ int main(int argc, char **argv) {
   if (!strcmp(argv[1], "media-ber-model")) return argc < 7 ? 2 : run_media_ber(argc - 3, argv + 3, argv[2]);
   if (!strcmp(argv[1], "alltrans")) return argc < 6 ? 2 : run_alltrans(argc - 2, argv + 2);
   if (!strcmp(argv[1], "loop-freq")) return argc < 5 ? 2 : run_loop_freq(argc - 2, argv + 2);
+  if (!strcmp(argv[1], "loop-late")) return argc < 4 ? 2 : run_loop_late(argc - 2, argv + 2);
   if (!strcmp(argv[1], "loop-lock")) return argc < 5 ? 2 : run_loop_lock(argc - 2, argv + 2);
   if (!strcmp(argv[1], "loop-hangup")) return argc < 8 ? 2 : run_loop_hangup(argc - 2, argv + 2);
   if (!strcmp(argv[1], "lms")) return argc < 5 ? 2 : run_lms(argc - 2, argv + 2);

@@ -62,7 +62,7 @@ header `sw/als_regs.h`.
 | `make pnr PNR_TOP=<unit>` | layout of one unit or sub-unit by the stock flow to the routed, extracted design at WC and BC with reset timing, read by `syn/pnr_report.py`, outside `ci` (needs `FLOW_HOME`) |
 | `make netlist-test`, `make netlist-reset` | a unit's synthesized netlist in place of its RTL in one top-level test, and a netlist from X in Icarus with every control output checked after reset, outside `ci` |
 | `make twin-loop`, `make twin-ber` | loop and BER figures of the double-precision twin |
-| `make twin-alltrans`, `make loop-freq`, `make lms-alltrans`, `make loop-lock`, `make loop-hangup`, `make loop-gains` | the model against the twin on the true phase for 1010 patterns, the loop integrator at every preamble end and data field, LMS updates on 1010 data, the `make lock` figures on the model, lock from phase errors around half a bit on the model, the `make lock` figures and half-bit lock at the corners of the loop gain ranges on the model |
+| `make twin-alltrans`, `make loop-freq`, `make lms-alltrans`, `make loop-lock`, `make loop-hangup`, `make loop-gains`, `make loop-late` | the model against the twin on the true phase for 1010 patterns, the loop integrator at every preamble end and data field, LMS updates on 1010 data, the `make lock` figures on the model, lock from phase errors around half a bit on the model, the `make lock` figures and half-bit lock at the corners of the loop gain ranges on the model, 7,000-cycle zero-noise reads with 1010 on track 2 that start late in the preamble |
 | `make loop-burst` | the burst hold on the model: tracking errors, their decaying sums and the holds on the reads of `make lock` and `make ber`, the read of `wrap_noise_burst` on ten seeds with bursts of sigma 10 and 40, and the `lock_loss` reads |
 
 Generated inputs are committed with their generator: `dv/tests/cases/bank_default.txt` (FIR start
@@ -154,6 +154,16 @@ of a read only.
   early decisions 33,872 at the port. 1010 reads at other offsets were not run at the top level. In the
   model the first field at -2x10^-4 and plus or minus 5x10^-4 coasts on 699 to 1,241 units and loses bits
   in both fields.
+- `make loop-late` fails. On 24 zero-noise reads of 7,000 cycles that start 300 to 512 bits before track
+  1's mark, with track 2 written 1010 from data bit 0 and its preamble 20 to 120 bits after track 1's, the
+  model decides 13 of them wrong on track 2 (up to 3,263 of about 13,500 bits, in both passes), while every
+  track-1 bit is right. The integrator is 15 to 1,603 units off at data bit 0 at plus or minus 2x10^-4,
+  against about 600 units for this length and 114 for a full sector. The same reads at plus or minus
+  5x10^-4, run by hand, are up to 5,201 units off and 20 of 24 are wrong. From `I = 0` at the read start,
+  the acquisition interval and the fast gear take only part of the offset into the integrator by the mark,
+  so the 1010 field coasts off. In model runs outside the make targets, higher tracking gains for the first
+  32 to 128 errors, GEAR_LEN 16 to 128 with TRK_KI2 5 or 0, ACQ_KI 0 or 5, TRK_KI 3 and TRK_KP 10 left as
+  many reads wrong or more.
 - `long_runs_t1`: pass 1 decides 0 and 512 track-2 bits of the 1010 read wrong and pass 2 158 and 1,656,
   for the same reason, where the twin on the true phase gets 0 and 0 in pass 1 (8,761 and 6,618 in pass
   2). `long_runs_t2` passes.
