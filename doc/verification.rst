@@ -156,6 +156,15 @@ Top-level tests
        its gate fall, and every bit of the first read that the double-precision twin, on the channel's true
        phase and in the detector windows of the architecture manual, decides right must be right in the
        same pass of the design
+   * - ``alltrans_late_neg``
+     - one read of 7,000 cycles at zero noise and -2x10^-4 that starts 300 bits before the end of track 1's
+       preamble, with track 2's preamble starting 60 bits after track 1's. Track 1 holds random data and
+       track 2 holds 1010 from data bit 0, and both sectors end with the read. The perceptron weights are
+       zero and the default bank is loaded on the default channel. Every delivered data bit of both tracks
+       must be right in pass 1, in pass 2 and at the port. Wrong bits are reported per track and place with
+       the first one, the range of their relative phase and the number outside 0.40 to 0.60 bit
+   * - ``alltrans_late_pos``
+     - the same read at +2x10^-4
    * - ``reacq_pos``, ``reacq_neg``
      - three full sectors in one read at zero noise and +5x10^-4 or -5x10^-4, track 2 delayed by half a bit
        from bit 16 of the third preamble on, so that no data bit is written across the step. The phase

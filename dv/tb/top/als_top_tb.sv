@@ -1428,6 +1428,7 @@ module als_top_tb;
         if (!known) configure_more(known);
         if (!known) kd_configure(known);
         if (!known) configure_alltrans(known);
+        if (!known) configure_late(known);
         if (!known) configure_loop(known);
         if (!known) configure_csr(known);
         if (!known) begin
@@ -1938,6 +1939,7 @@ module als_top_tb;
   `include "dv/tb/top/als_top_more.svh"
   `include "als_top_kd.svh"
   `include "als_top_alltrans.svh"
+  `include "als_top_late.svh"
   `include "als_top_loop.svh"
   `include "als_top_csr.svh"
 
@@ -2031,6 +2033,7 @@ module als_top_tb;
     regs_final_checks();
     check_more();
     check_alltrans();
+    check_late();
     check_loop();
     check_csr();
     conclude(1);

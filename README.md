@@ -157,6 +157,21 @@ of a read only.
 - `long_runs_t1`: pass 1 decides 0 and 512 track-2 bits of the 1010 read wrong and pass 2 158 and 1,656,
   for the same reason, where the twin on the true phase gets 0 and 0 in pass 1 (8,761 and 6,618 in pass
   2). `long_runs_t2` passes.
+- `alltrans_late_neg` (one read of 7,000 cycles from 300 bits before track 1's preamble end, random data on
+  track 1 and 1010 on track 2 from data bit 0 at -2x10^-4, zero noise): pass 1, pass 2 and the port decide
+  608 of 13,600 track-2 bits wrong from data bit 11,184 on, all at a relative phase of 0.163 to 0.342 bit,
+  outside the band of 0.40 to 0.60 bit in which the architecture manual excuses them, in the model as in
+  the RTL. Every track-1 bit is right. The 1010 field carries no timing information, so the loop coasts on
+  the integrator value that the fast gear left after the first preamble of the read, and the phase error
+  grows past half a bit (architecture manual, section Data without timing information). The integrator
+  was not measured on this read. `alltrans_late_pos`, the same read at +2x10^-4, passes.
+- The test channel cannot represent a head with T50 near one bit and crosstalk of track 2 into reader 1
+  below 0.06 with that of track 1 into reader 2 at 0.2 to 0.3, because it has one crosstalk factor for
+  both readers. `alltrans_late_neg` and `alltrans_late_pos` therefore run on the default channel (pw50 of
+  2 bits, 40 codes per unit amplitude, crosstalk 0.25 into both readers), to which the default bank is
+  fitted. In a probe outside the make targets with pw50 set to 1.05 bit and the crosstalk left at 0.25,
+  track 1 missed its mark at -2x10^-4, and at +2x10^-4 533 track-1 bits were wrong with the default bank
+  and 655 with a bank fitted at that pw50.
 - The burst hold cannot tell a burst from a real phase step. After a half-bit step in a preamble with
   default noise, holds start on the large errors near half a bit, and the phase returns within 0.1 bit
   1,161 to 1,481 bits after the step against 653 to 749 without the hold (`make loop-burst`, four seeds).
