@@ -51,6 +51,8 @@ int als_mdl_sticky(void *m);
    step, 3 ended by an overrun (also counted by its kind) */
 int als_mdl_read_ends(void *m, int kind);
 int als_mdl_frame_state(void *m, int track);
+/* first beats still to be discarded on a track (1 or 2) */
+int als_mdl_kd_drop(void *m, int track);
 /* -1 while a swap waits on a drain whose end the model cannot time; samples of those cycles carry
    a bank bit the model does not predict */
 int als_mdl_active_bank(void *m);

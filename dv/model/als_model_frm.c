@@ -46,6 +46,12 @@ static void kd_settle(als_track_t *tr)
     }
 }
 
+int als_mdl_kd_drop(void *h, int track)
+{
+    als_model_t *m = (als_model_t *)h;
+    return m->track[track == 2 ? 1 : 0].drop_first;
+}
+
 static void kd_end(als_track_t *tr)
 {
     tr->kd_active = 0;

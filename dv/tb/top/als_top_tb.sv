@@ -304,7 +304,7 @@ module als_top_tb;
       bank_state = addr < BANK1_BASE ? int'((status >> 4) & 3) : int'((status >> 6) & 3);
       return bank_state != 0;
     end
-    if (addr <= 'h34 || (addr >= 'h40 && addr <= 'h60)) return 0;
+    if (addr <= 'h3C || (addr >= 'h40 && addr <= 'h64)) return 0;
     return 1;
   endfunction
 
@@ -1430,6 +1430,7 @@ module als_top_tb;
         if (!known) configure_alltrans(known);
         if (!known) configure_loop(known);
         if (!known) configure_csr(known);
+        if (!known) miss_configure(known);
         if (!known) begin
           fail($sformatf("unknown test %s", test_name));
           conclude(0);
@@ -1940,6 +1941,7 @@ module als_top_tb;
   `include "als_top_alltrans.svh"
   `include "als_top_loop.svh"
   `include "als_top_csr.svh"
+  `include "als_top_miss.svh"
 
   initial begin
     static int unsigned value = 0;
@@ -1996,6 +1998,7 @@ module als_top_tb;
     setup_more();
     setup_loop();
     setup_csr();
+    miss_setup();
     apb_drain();
     start_channel();
     if (overflow_test) plan_stall();
@@ -2033,6 +2036,7 @@ module als_top_tb;
     check_alltrans();
     check_loop();
     check_csr();
+    miss_conclude();
     conclude(1);
   end
 
