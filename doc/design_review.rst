@@ -15,7 +15,8 @@ warm-ups that start from the early decisions, G1 for the slip guard of the timin
 for the integrator with fraction bits and two tracking gears, T1 to T12 for the preamble tone
 estimate, B1 to B4 for the burst hold, L1 to L5 for the ranges of the loop gains, whose sweep found L6,
 H1 to H5 for the frequency hold of an interval on a locked loop, and N1 and N2 for a correction of the
-integrator by the tone kick, which was removed. Each row gives the failing case, its
+integrator by the tone kick, which was removed. M1 covers the framing events that one cycle can hold.
+Each row gives the failing case, its
 severity, the fix now in the architecture manual, and the test or run that covers it. A test named here as
 planned has not been
 written yet, and a row whose fix is open is listed in the README's known issues.
@@ -830,3 +831,17 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - The correction was removed (N1). The first field's coast at every offset stays open: the 1010 reads
        at offsets other than +2x10^-4 lose bits in both fields (README).
      - planned: ``make loop-freq`` and ``all_transition`` at -2x10^-4 and plus or minus 5x10^-4
+   * - M1
+     - Zero noise at +5x10^-4 with PRE_DET 0, SYNC_WIN 0 and SYNC_TOL 0, a track-2 mark that is never
+       written, ACQ_LEN 0 and the tone estimate off. Every second track-2 bit is a miss, and a slip cycle
+       decides three bits, which can hold a miss, a preamble bit and a second miss. The framing gave one
+       miss pulse per cycle, so MISSCNT2 and the known-data discard count took one step for such a cycle,
+       and a miss followed by a mark found in the same cycle was not counted at all.
+     - moderate
+     - The framing passes the number of misses of the cycle (at most one on track 1 and two on track 2).
+       MISSCNT1 and MISSCNT2 add it with saturation, and the discard count adds it and holds at 15. A cycle
+       holds at most one sector end, and one mark found because 36,864 data bits follow it. The framing
+       checker asserts both miss bounds and the sector-end bound. The preamble pulse to the loop stays one
+       per cycle, which starts one acquisition interval.
+     - ``sync_miss_slip`` top-level test (MISSCNT1, MISSCNT2 and the discard count against the model and
+       against the framing rule applied to the written bits)

@@ -288,7 +288,8 @@ write one to set.
      - MISSCNT1, MISSCNT2
      - WC
      - 0
-     - [15:0] sync misses per track, saturating
+     - [15:0] sync misses per track, saturating. One cycle adds at most one track-1 miss and at most two
+       track-2 misses, because a miss is followed by at least one preamble bit.
    * - 0x0050, 0x0054
      - DROPCNT1, DROPCNT2
      - WC

@@ -79,8 +79,8 @@ module als_frm_cover (
     input logic [2:0] rec_vld_s5,
     input logic [9:0] held_q,
     input logic       frm_overrun_o,
-    input logic       frm_miss1_o,
-    input logic       frm_miss2_o,
+    input logic [1:0] frm_miss1_o,
+    input logic [1:0] frm_miss2_o,
     input logic       frm_trunc1_o,
     input logic       frm_trunc2_o,
     input logic       frm_under1_o,
@@ -125,10 +125,10 @@ module als_frm_cover (
   cover property (@(posedge clk) disable iff (!rst_n) frm_overrun_o);
 
   sync_miss_track1 :
-  cover property (@(posedge clk) disable iff (!rst_n) frm_miss1_o);
+  cover property (@(posedge clk) disable iff (!rst_n) frm_miss1_o != 2'd0);
 
   sync_miss_track2 :
-  cover property (@(posedge clk) disable iff (!rst_n) frm_miss2_o);
+  cover property (@(posedge clk) disable iff (!rst_n) frm_miss2_o != 2'd0);
 
   truncated_track1 :
   cover property (@(posedge clk) disable iff (!rst_n) frm_trunc1_o);

@@ -18,6 +18,11 @@ module als_frm_sva (
     input logic [  6:0] kd2_level,
     input logic [  3:0] kd1_drop,
     input logic [  3:0] kd2_drop,
+    input logic [  1:0] miss1_s3,
+    input logic [  1:0] miss2_s3,
+    input logic [  1:0] last1_s3,
+    input logic [  2:0] last2_s3,
+    input logic [  2:0] sync2_vld_s2,
     input logic         read_gate_i,
     input logic         kd_end_s3,
     input logic         accept_s2,
@@ -372,15 +377,37 @@ module als_frm_sva (
   a_kd_ready_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !kd1_ready_o && !kd2_ready_o);
 
-  // first beats to discard: cleared at a read's end, one up or down a cycle, and held at 15
+  // framing events per cycle. A miss leaves the track in preamble, which takes at least one bit before
+  // the next sync bit, so two track-1 bits hold one miss and three track-2 bits two.
+  a_miss1_max :
+  assert property (miss1_s3 <= 2'd1);
+
+  a_miss2_max :
+  assert property (miss2_s3 <= 2'd2);
+
+  a_miss2_bits :
+  assert property (##1 int'(miss2_s3) <= (int'($countones($past(sync2_vld_s2))) + 1) / 2);
+
+  a_sector_end1_max :
+  assert property ($countones(last1_s3) <= 1);
+
+  a_sector_end2_max :
+  assert property ($countones(last2_s3) <= 1);
+
+  // first beats to discard: cleared at a read's end, down one a cycle, up by the cycle's misses or by
+  // one for a data bit 0, and held at 15
   a_kd_drop_clear :
   assert property (kd_end_s3 |=> kd1_drop == 4'd0 && kd2_drop == 4'd0);
 
   a_kd1_drop_step :
   assert property (!kd_end_s3 |=> int'(kd1_drop) - int'($past(kd1_drop)) inside {-1, 0, 1});
 
+  int kd2_rise_max;
+  always_comb kd2_rise_max = miss2_s3 == 2'd2 ? 2 : 1;
+
   a_kd2_drop_step :
-  assert property (!kd_end_s3 |=> int'(kd2_drop) - int'($past(kd2_drop)) inside {-1, 0, 1});
+  assert property (!kd_end_s3 |=> int'(kd2_drop) - int'($past(kd2_drop)) >= -1 &&
+                   int'(kd2_drop) - int'($past(kd2_drop)) <= $past(kd2_rise_max));
 
   a_kd1_drop_held :
   assert property (kd1_drop == 4'd15 && !kd_end_s3 |=> kd1_drop == 4'd15);
@@ -560,6 +587,11 @@ bind als_frm als_frm_sva u_als_frm_sva (
     .kd2_level     (u_kd2.level_q),
     .kd1_drop      (u_kd1.drop_q),
     .kd2_drop      (u_kd2.drop_q),
+    .miss1_s3      (miss1_s3),
+    .miss2_s3      (miss2_s3),
+    .last1_s3      (last1_s3),
+    .last2_s3      (last2_s3),
+    .sync2_vld_s2  (u_sync2.vld_s2_q),
     .read_gate_i   (read_gate_i),
     .kd_end_s3     (end_s3_q),
     .accept_s2     (accept_s2),

@@ -91,8 +91,8 @@ module als_csr (
     input wire [1:0] eq_sat1_i,
     input wire [1:0] eq_sat2_i,
     input wire       eq_gap_i,
-    input wire       frm_miss1_i,
-    input wire       frm_miss2_i,
+    input wire [1:0] frm_miss1_i,
+    input wire [1:0] frm_miss2_i,
     input wire       frm_trunc1_i,
     input wire       frm_trunc2_i,
     input wire       frm_overrun_i,
@@ -575,8 +575,8 @@ module als_csr (
     out_late1_i,
     frm_trunc2_i,
     frm_trunc1_i,
-    frm_miss2_i,
-    frm_miss1_i,
+    |frm_miss2_i,
+    |frm_miss1_i,
     eq_gap_i,
     |eq_sat2_i,
     |eq_sat1_i
@@ -623,7 +623,7 @@ module als_csr (
       .clk  (clk),
       .rst_n(rst_n),
       .clr_i(clr_miss1),
-      .inc_i({1'b0, frm_miss1_i}),
+      .inc_i(frm_miss1_i),
       .cnt_o(miss_cnt1_q)
   );
 
@@ -631,7 +631,7 @@ module als_csr (
       .clk  (clk),
       .rst_n(rst_n),
       .clr_i(clr_miss2),
-      .inc_i({1'b0, frm_miss2_i}),
+      .inc_i(frm_miss2_i),
       .cnt_o(miss_cnt2_q)
   );
 

@@ -52,8 +52,8 @@ module als_frm (
 
     output wire [1:0] frm_fs1_o,
     output wire [1:0] frm_fs2_o,
-    output wire       frm_miss1_o,
-    output wire       frm_miss2_o,
+    output wire [1:0] frm_miss1_o,
+    output wire [1:0] frm_miss2_o,
     output wire       frm_trunc1_o,
     output wire       frm_trunc2_o,
     output reg        frm_overrun_o,
@@ -278,8 +278,8 @@ module als_frm (
   wire [2:0] dat2_s3;
   wire [2:0] first2_s3;
   wire [2:0] last2_s3;
-  wire miss1_s3;
-  wire miss2_s3;
+  wire [1:0] miss1_s3;
+  wire [1:0] miss2_s3;
   wire trunc1_s3;
   wire trunc2_s3;
   // the track-1 mark has no lock check

@@ -13,7 +13,7 @@ module als_frm_kd #(
 
     input wire [LANES-1:0] dat_s3_i,
     input wire [LANES-1:0] first_s3_i,
-    input wire             miss_s3_i,
+    input wire [      1:0] miss_s3_i,
     input wire             trunc_s3_i,
     input wire             end_s3_i,
 
@@ -93,6 +93,7 @@ module als_frm_kd #(
   reg live;
   reg discard;
   reg [ALS_KD_DROP_W-1:0] drop;
+  reg [ALS_KD_DROP_W:0] drop_sum;
   reg under;
   reg [LANES-1:0] kb;
   reg [LANES-1:0] kv;
@@ -101,6 +102,7 @@ module als_frm_kd #(
     live = live_q;
     discard = discard_q;
     drop = drop_q;
+    drop_sum = {(ALS_KD_DROP_W + 1) {1'b0}};
     under = 1'b0;
     kb = {LANES{1'b0}};
     kv = {LANES{1'b0}};
@@ -149,12 +151,11 @@ module als_frm_kd #(
     end
 
     // sector events after the cycle's bits
-    if (miss_s3_i) begin
+    if (miss_s3_i != 2'd0) begin
       live = 1'b0;
       discard = 1'b1;
-      if (drop != DROP_MAX) begin
-        drop = drop + DROP_ONE;
-      end
+      drop_sum = {1'b0, drop} + {{(ALS_KD_DROP_W - 1) {1'b0}}, miss_s3_i};
+      drop = drop_sum > {1'b0, DROP_MAX} ? DROP_MAX : drop_sum[ALS_KD_DROP_W-1:0];
     end
     if (trunc_s3_i) begin
       live = 1'b0;

@@ -21,7 +21,7 @@ module als_frm_sync #(
     output reg [LANES-1:0] dat_s3_o,
     output reg [LANES-1:0] first_s3_o,
     output reg [LANES-1:0] last_s3_o,
-    output reg             miss_s3_o,
+    output reg [      1:0] miss_s3_o,
     output reg             trunc_s3_o,
     output reg             found_s3_o,
     output reg             pre_s3_o,
@@ -149,7 +149,7 @@ module als_frm_sync #(
   reg [LANES-1:0] dat;
   reg [LANES-1:0] first;
   reg [LANES-1:0] last;
-  reg miss;
+  reg [1:0] miss;
   reg found;
   reg trunc;
   reg missed;
@@ -163,7 +163,7 @@ module als_frm_sync #(
     dat = {LANES{1'b0}};
     first = {LANES{1'b0}};
     last = {LANES{1'b0}};
-    miss = 1'b0;
+    miss = 2'd0;
     found = 1'b0;
     trunc = 1'b0;
     missed = missed_q && !sor_s2_q;
@@ -196,7 +196,7 @@ module als_frm_sync #(
             if (match_s2_q[n] || at_win) begin
               state = match_s2_q[n] ? ALS_FS_DATA : ALS_FS_PRE;
               found = match_s2_q[n];
-              miss = !match_s2_q[n];
+              miss = miss + {1'b0, !match_s2_q[n]};
               missed = missed || !match_s2_q[n];
               on_base = 1'b0;
               fresh = 2'd0;
@@ -265,7 +265,7 @@ module als_frm_sync #(
       dat_s3_o <= {LANES{1'b0}};
       first_s3_o <= {LANES{1'b0}};
       last_s3_o <= {LANES{1'b0}};
-      miss_s3_o <= 1'b0;
+      miss_s3_o <= 2'd0;
       trunc_s3_o <= 1'b0;
       found_s3_o <= 1'b0;
       missed_q <= 1'b0;

@@ -161,8 +161,8 @@ module als_top (
   wire [1:0] frm_fs1;
   wire [1:0] frm_fs2;
   wire frm_busy;
-  wire frm_miss1;
-  wire frm_miss2;
+  wire [1:0] frm_miss1;
+  wire [1:0] frm_miss2;
   wire frm_trunc1;
   wire frm_trunc2;
   wire frm_overrun;
