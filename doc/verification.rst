@@ -223,6 +223,14 @@ Top-level tests
        must be nonzero at the end and equal to the model's
    * - ``wrap_noise_burst_low``
      - the same read on seed 11 with a burst of sigma 10 codes, which the loop must still hold on
+   * - ``sync_miss_slip``
+     - one read of 8,000 cycles at zero noise and +5x10^-4 with PRE_DET, SYNC_WIN and SYNC_TOL 0, marks
+       that are never written, ACQ_LEN 0 and the tone estimate off, so every second decision is a miss and
+       some slip cycles hold two track-2 misses. The loop starts on the true phase, and both ends of the
+       read lie at least 1/4 bit from the wrap, so the track-2 decisions of the read follow from the
+       written bit positions. MISSCNT1 and MISSCNT2 must equal the model's and the count that the framing
+       rule gives on the written bits, at least one cycle must hold two track-2 misses, and the track-2
+       discard count must only rise, to 15 in the RTL and in the model
 
 The tests with a long read at the read-length limit (``reads_limit``, ``reads_limit_neg``,
 ``reads_limit_std``, ``reads_min_gap`` and the limit tests below) measure the latency of every LLR from
