@@ -914,7 +914,7 @@ A sync miss, a truncated sector, a head that is not a first beat at data bit 0, 
 needed (underrun) or a first beat at the head after data bit 0 ends the sector's known bits. The rest of the
 sector is marked invalid, and beats are discarded up to the next first beat. Where the sector's own first beat
 was never consumed (a sync miss, or an empty or non-first head at data bit 0), it is discarded as well. Such
-sectors are counted. A first beat that the discard meets while the count is not zero is discarded and takes
+sectors are counted, two in a cycle whose track-2 bits hold two misses. A first beat that the discard meets while the count is not zero is discarded and takes
 one off the count, and the discard stops at a first beat that finds the count at zero. A sector whose data bit
 0 comes while the count is not zero, for example while the first beat of a sector whose mark was missed has
 not yet arrived, has no first beat of its own at the head, even where a first beat is there, and adds one to
