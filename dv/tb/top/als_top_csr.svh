@@ -40,6 +40,8 @@
   // the bits of the last few samples of a truncated read are never received
   localparam int KD_RESET_MIN = KD_RESET_BITS - 16;
 
+  `include "als_top_drain.svh"
+
   bit swap_gap_test = 0;
   longint gap_swap_cycle = -1;
   int unsigned gap_status_before = 0;
@@ -104,7 +106,7 @@
         swap_gap_test = 1;
         note = "two full sectors at -5e-4, swap written while both tracks are between their data fields, banks differing in fir taps, target and perceptron weights";
       end
-      default: known = 0;
+      default: drain_configure(known);
     endcase
   endtask
 
@@ -197,6 +199,7 @@
     // the first read's track-2 beats are withheld until its gate falls, and dropped then
     if (kd_reset_test) kd2.stall_to = cycle_of_index(windows[0].stop) + 1;
     if (swap_gap_test) swap_in_gap();
+    if (drain_test) drain_run();
   endtask
 
   // CAPPOS against the model, then pass 1 repeated from the records read back and CAPPOS, against the
@@ -333,6 +336,7 @@
           "%s, swap written in cycle %0d after %0d status polls (status %08h and %08h around it), samples from intake cycle %0d on bank 0",
           note, gap_swap_cycle, gap_polls, gap_status_before, gap_status_after, gap_swap_cycle + 2);
     end
+    if (drain_test) drain_check();
   endtask
 
   // sector 0 on bank 1, sector 1 on bank 0, none mixed
