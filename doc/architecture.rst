@@ -1009,7 +1009,7 @@ Second pass
 Pass 2 is a second instance of the detector pass with the same arithmetic, window schedule and target,
 fed with the cleaned steps. Every step leaves it exactly once and in order, padding and look-ahead
 included, and als_out takes its LLRs. A bank's draining ends when the first step carrying the other bank
-has left pass 2, or when the pipeline is empty, as the register section gives.
+has left pass 2, or when the pipeline up to pass 2 is empty, as the register section gives.
 
 Output (als_out)
 ----------------
@@ -1057,7 +1057,11 @@ the first cycle ``p`` at which the read gate is low, or at which both tracks' fr
 decisions of intake cycles up to ``p - 16``, is in idle or preamble. Samples of intake cycle ``p + 1`` and
 later carry the new bank bit. A swap therefore happens at once between reads and otherwise in a gap between
 the data fields of both tracks, so no sector of either track mixes banks. The old bank drains until the
-first step carrying the new bank has left the last pass, or until the pipeline is empty, and is then free.
+first step carrying the new bank has left the last pass, or until the pipeline up to pass 2 is empty, and
+is then free. The pipeline up to pass 2 is empty once the read gate has been low for 16 cycles and
+als_frm, als_nnp and both passes hold no step. Beats that wait in als_out, for example behind a stalled
+sink, do not extend the drain. They were scaled with LLR_SCALE of DET on entry, and no unit after pass 2
+reads a bank.
 
 The capture SRAM sits on the issued steps of als_frm. The steps are registered on entry, the capture
 state and step count are updated from both lanes in the next cycle, and the resulting writes are

@@ -76,7 +76,8 @@ Proofs
    * - als_csr_bank
      - ``als_csr`` at full size, APB requester holding each access, PENABLE included, to PREADY
      - an APB write accepted, a coefficient write or a change of a target, shift or the first or last
-       perceptron byte only in a free bank, one bank draining at most
+       perceptron byte only in a free bank, a full write to a target word of a free bank accepted
+       whatever the output streams hold, one bank draining at most
    * - als_eq_lms_window
      - ``als_eq`` at full size with free samples, errors, kinds and register values
      - an error meets the window captured 10 cycles earlier with its own bank, the window is not replaced
@@ -99,7 +100,8 @@ Proofs
 The harnesses assume what the users of the units guarantee: push lanes filled from lane 0, no push
 beyond the capacity of the banks (als_frm holds at most 512 steps), pops only of valid head words,
 lane 1 only with lane 0, and an APB requester that keeps its access stable until PREADY. A bank drains,
-in the harness, until a step of the new bank leaves pass 2 or the read gate is low with no unit busy. The
+in the harness, until a step of the new bank leaves pass 2 or the read gate has been low for 16 cycles
+with no unit up to pass 2 busy. The
 LMS harness takes the interpolator flags six cycles and the errors of als_frm sixteen cycles behind the
 intake flags, with their bank, errors only on captured cycles and at least four cycles apart, as the
 checker of als_eq asserts (``a_itr_rd``, ``a_itr_sor``, ``a_itr_bank``, ``a_lms_group``,

@@ -446,6 +446,12 @@ Bank layout
 Every other offset in a bank window is unmapped. A write of a coefficient sets the top ten bits of its
 LMS accumulator and clears the eight fraction bits.
 
+After a swap the old bank reads as draining in STATUS until the first step of the new bank has left pass
+2, or until the read gate has been low for 16 cycles and the pipeline up to pass 2 holds no step. It is
+then free. While it drains, a write to it gets PSLVERR and a SWAP stays pending (SWAP_PENDING). Beats
+still waiting in the output streams, for example behind a stalled sink, do not extend the drain, although
+READ_ACTIVE stays set until als_out has delivered or dropped every beat.
+
 Capture
 ~~~~~~~
 

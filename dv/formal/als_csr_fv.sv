@@ -127,9 +127,13 @@ module als_csr_fv (
   );
 
   // Bank states from the ports. The old bank drains from the swap until a step of the new bank leaves
-  // pass 2, or until the read gate is low and no unit is busy, whichever the design takes first.
+  // pass 2, or until the read gate has been low for 16 cycles and no unit up to pass 2 is busy. The
+  // output streams (busy[4]) stay free, because no bank is read after pass 2.
+  localparam [4:0] IDLE_GUARD = 5'd16;
+
   reg bank_prev_q;
   reg drain_q;
+  reg [4:0] idle_q;
   reg [ 63:0] tgt_q         [0:1];
   reg [ 15:0] nns_q         [0:1];
   reg [ 15:0] nn_ends_q     [0:1];
@@ -137,7 +141,7 @@ module als_csr_fv (
   wire swapped = bank != bank_prev_q;
   wire drain = swapped || drain_q;
   wire new_left = (det2_vld[0] && det2_bank[0] == bank) || (det2_vld[1] && det2_bank[1] == bank);
-  wire empty = !read_gate && busy == 5'd0;
+  wire empty = !read_gate && idle_q == IDLE_GUARD && busy[3:0] == 4'd0;
   wire [15:0] nn0_ends = {nn0[8*NN_LAST+:8], nn0[7:0]};
   wire [15:0] nn1_ends = {nn1[8*NN_LAST+:8], nn1[7:0]};
 
@@ -150,6 +154,7 @@ module als_csr_fv (
       strb_q <= 4'd0;
       bank_prev_q <= 1'b0;
       drain_q <= 1'b0;
+      idle_q <= 5'd0;
       tgt_q[0] <= 64'd0;
       tgt_q[1] <= 64'd0;
       nns_q[0] <= 16'd0;
@@ -164,6 +169,8 @@ module als_csr_fv (
       strb_q <= pstrb;
       bank_prev_q <= bank;
       drain_q <= drain && !new_left && !empty;
+      if (read_gate) idle_q <= 5'd0;
+      else if (idle_q != IDLE_GUARD) idle_q <= idle_q + 5'd1;
       tgt_q[0] <= tgt0;
       tgt_q[1] <= tgt1;
       nns_q[0] <= nns0;
@@ -189,6 +196,8 @@ module als_csr_fv (
   wire in_bank0 = paddr[15:12] == 4'h1;
   wire in_bank1 = paddr[15:12] == 4'h2;
   wire wr_ok = psel && penable && pready && pwrite && !pslverr;
+  wire target_wr = psel && penable && pready && pwrite && pstrb == 4'hF &&
+      (paddr[11:2] == 10'h040 || paddr[11:2] == 10'h041);
 
   always @* begin
     if (rst_n) begin
@@ -199,6 +208,9 @@ module als_csr_fv (
       assert (!(coef_wr && coef_addr[6]) || (bank != 1'b1 && !drain));
       assert ((tgt0 == tgt_q[0] && nns0 == nns_q[0] && nn0_ends == nn_ends_q[0]) || free0_q);
       assert ((tgt1 == tgt_q[1] && nns1 == nns_q[1] && nn1_ends == nn_ends_q[1]) || free1_q);
+      // a free bank takes a full write to a target word
+      assert (!(target_wr && in_bank0 && free0_q) || !pslverr);
+      assert (!(target_wr && in_bank1 && free1_q) || !pslverr);
       // one bank drains at most, so a swap never starts while the other bank drains
       assert (!swapped || !drain_q);
     end

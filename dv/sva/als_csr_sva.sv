@@ -80,9 +80,12 @@ module als_csr_sva (
   a_shift1_write :
   assert property ($changed(csr_nns1_o) |-> $past(clean_write && !bank_act_q && !drain_q));
 
-  // draining ends on a new-bank step out of pass 2 or an empty pipeline
+  // draining ends on a new-bank step out of pass 2 or an empty pipeline up to pass 2, and then at once
   a_drain_end :
   assert property ($fell(drain_q) |-> $past(new_left || pipe_idle));
+
+  a_drain_prompt :
+  assert property (drain_q && (new_left || pipe_idle) |=> !drain_q);
 
   // coefficient writes reach only a free bank
   a_coef_write_free :

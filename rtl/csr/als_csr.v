@@ -270,8 +270,9 @@ module als_csr (
   wire [ 1:0] bank1_state = (bank_act_q == 1'b1) ? ALS_BK_ACTIVE :
                             (drain_q ? ALS_BK_DRAINING : ALS_BK_FREE);
   wire bank_free_s0 = (addr_bank_s0 != bank_act_q) && !drain_q;
-  wire pipe_busy = frm_busy_i || det_busy_i || nnp_busy_i || det2_busy_i || out_busy_i;
-  wire read_active = read_gate_i || pipe_busy;
+  wire pass_busy = frm_busy_i || det_busy_i || nnp_busy_i || det2_busy_i;
+  // read status also waits for the output streams
+  wire read_active = read_gate_i || pass_busy || out_busy_i;
 
   always @(*) begin
     reg_hit_s0   = 1'b1;
@@ -526,7 +527,8 @@ module als_csr (
   wire gap_both = (frm_fs1_i == ALS_FS_IDLE || frm_fs1_i == ALS_FS_PRE) &&
                   (frm_fs2_i == ALS_FS_IDLE || frm_fs2_i == ALS_FS_PRE);
   wire swap_now = swap_pend_q && !drain_q && !other_wr && (!read_gate_i || gap_both);
-  wire pipe_idle = !read_gate_i && (idle_cnt_q == IDLE_GUARD[4:0]) && !pipe_busy;
+  // beats that a stalled sink holds in als_out do not hold the drain, because no bank is read after pass 2
+  wire pipe_idle = !read_gate_i && (idle_cnt_q == IDLE_GUARD[4:0]) && !pass_busy;
   wire new_left = (det2_vld_i[0] && (det2_bank_i[0] == bank_act_q)) ||
                   (det2_vld_i[1] && (det2_bank_i[1] == bank_act_q));
 
