@@ -385,6 +385,21 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - A pending swap waits through both access cycles of a write to the other bank, in RTL and model.
      - ``als_csr_bank`` proof of ``make formal`` (fails on the old RTL in 6 cycles, proved on the new)
+   * - F2
+     - A read of about 1,200 cycles, the track-1 sink holding tready low for 2,500 cycles from 300 cycles
+       after the gate falls, SWAP 700 cycles after the fall and again 400 cycles later, and writes to the
+       old bank every 50 cycles. The drain of als_csr also waited for als_out, so the old bank read
+       draining long after both passes were empty, its writes got PSLVERR, and the second SWAP stayed
+       pending until about 260 cycles after the stall. A sink that never resumes held the bank for good.
+     - serious
+     - The drain ends when a step of the new bank leaves pass 2 or the pipeline up to pass 2 is empty,
+       in the RTL, the bound checkers and the proof. The model already freed the bank by then. Beats
+       waiting in als_out were scaled on entry with LLR_SCALE of DET and read no bank. READ_ACTIVE still
+       follows the output streams.
+     - ``drain_stall`` top-level test (on the old RTL 46 of 48 writes refused and 186 errors against
+       the model, none on the new), ``a_free_bank0_write`` and ``a_free_bank1_write`` in the bank
+       checker, and the same property in the ``als_csr_bank`` proof (fails on the old RTL at step 19,
+       proved on the new)
    * - K1
      - The acquisition gains and error ran only in the first ACQ_LEN cycles of a read, so every later
        preamble of a read of back-to-back sectors was taken in tracking mode. A loop that had drifted or

@@ -146,7 +146,7 @@
       fail($sformatf("the model refuses %0d writes to a bank left with both passes empty", drain_model_refused));
     if (drain_known_polls == 0) fail("the model predicts no bank state after the swaps");
     note = $sformatf(
-        "%s, gate fall in cycle %0d, swaps written in cycles %0d and %0d, the second seen applied in cycle %0d, %0d writes to the drained bank, %0d refused, %0d status reads with both bank states predicted, %0d track-1 beats due in the stall, %0d dropped, %0d held sector ends",
+        "%s, gate fall in cycle %0d, swaps written in cycles %0d and %0d, the second seen applied in the status read before cycle %0d, %0d writes to the drained bank, %0d refused, %0d status reads with both bank states predicted, %0d track-1 beats due in the stall, %0d dropped, %0d held sector ends",
         note, drain_fall, drain_swaps.size() > 0 ? drain_swaps[0] : -1, drain_swaps.size() > 1 ? drain_swaps[1] : -1,
         drain_applied, drain_writes, drain_write_errors, drain_known_polls, drain_held_beats, drops1.drops, drops1.held);
   endtask
