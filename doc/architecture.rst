@@ -1011,7 +1011,7 @@ Second pass
 Pass 2 is a second instance of the detector pass with the same arithmetic, window schedule and target,
 fed with the cleaned steps. Every step leaves it exactly once and in order, padding and look-ahead
 included, and als_out takes its LLRs. A bank's draining ends when the first step carrying the other bank
-has left pass 2, or when the pipeline is empty, as the register section gives.
+has left pass 2, or when the pipeline up to pass 2 is empty, as the register section gives.
 
 Output (als_out)
 ----------------
@@ -1070,10 +1070,13 @@ a framing in sync can find its mark within the 16 cycles by which the rule lags 
 leaves preamble for sync ``PRE_DET`` bits after its sector's end. Where every mark is found, both framings
 are therefore in idle or preamble at once within a read only at its start and where the two tracks'
 sector ends lie within about ``PRE_DET`` bits of each other. Otherwise a swap written in a read waits
-for the read gate to fall. The old bank drains until the
-first step carrying the new bank has left the last pass, or until the pipeline is empty, and is then free.
-After a swap applied in the cycle just before a read's first cycle, the read's first samples count as in
-the pipeline, so the old bank is free only once the read's first step has left pass 2.
+for the read gate to fall. The old bank drains until the first step carrying the new bank has left the
+last pass, or until the pipeline up to pass 2 is empty, and is then free. The pipeline up to pass 2 is
+empty once the read gate has been low for 16 cycles and als_frm, als_nnp and both passes hold no step.
+Beats that wait in als_out, for example behind a stalled sink, do not extend the drain. They were scaled
+with LLR_SCALE of DET on entry, and no unit after pass 2 reads a bank. After a swap applied in the cycle
+just before a read's first cycle, the read's first samples count as in the pipeline, so the old bank is
+free only once the read's first step has left pass 2.
 
 The capture SRAM sits on the issued steps of als_frm. The steps are registered on entry, the capture
 state and step count are updated from both lanes in the next cycle, and the resulting writes are
