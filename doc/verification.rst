@@ -108,6 +108,12 @@ Top-level tests
      - four reads truncated after 2,000 data bits, 200 cycles apart
    * - ``reset_traffic``
      - reset in the data field of the first of three truncated reads
+   * - ``reset_sector``
+     - reset in the data field of a truncated read, a second reset before the next read, then a full
+       sector. An APB write to LATENCY is held through each reset until PREADY, one reset asserted after
+       its setup cycle and the other after its first access cycle. The outputs must be low from the cycle
+       the reset falls in until the release is synchronized, each held write must complete in intake
+       cycle 1 without PSLVERR and take effect, and the next access must follow it with one wait state
    * - ``lms_dd``
      - decision-directed LMS over two full sectors with noise at +5x10^-4
    * - ``lms_kd_miss``

@@ -41,7 +41,6 @@
   longint gaps_driven = 0;
   bit kd_stall_both = 0;
   bit reset_checks = 0;
-  bit reset_apb_held = 0;
   bit reset_mid = 0;
   longint reset_negedge_checks = 0;
   bit swap_weights = 0;
@@ -131,7 +130,7 @@
         add_read(1, 1, SECTOR_DATA_BITS, sector_start(2, SECTOR_DATA_BITS) + 128, 0);
         reset_read = 0;
         reset_checks = 1;
-        note = "reset in the data field of a truncated read with an apb write held through it, then a full sector";
+        note = "reset in the data field of a truncated read and again before the next read, an apb write held through each, then a full sector";
       end
       "swap_weights": begin
         als_chan_set(chan, "noiseless", 1.0);
@@ -267,6 +266,9 @@
       kd2.stall_from = stall + 100;
       kd2.stall_to = stall + 100 + KD_STALL_CYCLES;
     end
+    if (reset_checks) fork
+      hold_first_write();
+    join_none
     if (front_end_test) fork
       poll_lock();
     join_none
@@ -372,48 +374,103 @@
     end
   endtask
 
-  // reset in mid-sector: the block asserts reset asynchronously, so its outputs are low within the
-  // cycle the reset falls in, and an apb write held through the reset must not land
+  // Resets in reset_sector with an APB write held through each. The block takes a held access phase as
+  // an access once the release is synchronized, so PREADY comes in intake cycle 1 after its one wait
+  // state in cycle 0.
+  localparam longint HELD_DONE_CYCLE = 1;
+  localparam longint HELD_RESETS = 2;
+  localparam int unsigned HELD_LATENCY = 580;
+  int held_id = -1;
+  int unsigned held_value = 0;
+  longint held_done = -1;
+  int held_waits[$];
+  longint held_cycles[$];
+
+  function automatic longint regs_resets();
+    return reset_checks ? HELD_RESETS : 1;
+  endfunction
+
+  function automatic string held_phase(int waits);
+    return waits == 0 ? "after the setup cycle" : waits == 1 ? "after the first access cycle" : "outside the access phase";
+  endfunction
+
+  // outputs low within the cycle the reset falls in, and the access phase that the reset meets
   always @(negedge rst_n) begin
     if (reset_checks && cycle >= 0) begin
       reset_mid = 1;
-      reset_apb_held = 1;
+      held_waits.push_back(held_id >= 0 && apb_completed <= held_id && apb_state == APB_ACCESS ? apb_waits : -1);
       #1 check_reset_outputs();
       reset_negedge_checks++;
     end
   end
 
   always @(negedge clk) begin
-    if (reset_apb_held) begin
-      if (!rst_n) begin
-        psel_i = 1;
-        penable_i = 1;
-        pwrite_i = 1;
-        paddr_i = 16'(REG_LATENCY);
-        pwdata_i = 32'd77;
-        pstrb_i = 4'hF;
-      end else begin
-        psel_i = 0;
-        penable_i = 0;
-        reset_apb_held = 0;
-      end
-    end
     if (reset_mid && (!rst_n || cycle < 0)) begin
       check_reset_outputs();
       reset_negedge_checks++;
     end
+    if (held_id >= 0 && held_done < 0 && apb_completed > held_id) held_done = write_done_cycle;
   end
+
+  task automatic post_held_write();
+    held_id = apb_issued;
+    held_done = -1;
+    held_value = HELD_LATENCY + held_waits.size();
+    apb_post(1, REG_LATENCY, held_value);
+  endtask
+
+  // The write is set up two cycles before the planned reset, which the main sequence asserts in cycle
+  // reset_at or the next, so the reset meets the first or the second access cycle.
+  task automatic hold_first_write();
+    while (reset_at < 0 || cycle < reset_at - 2) @(negedge clk);
+    post_held_write();
+  endtask
+
+  task automatic check_held_write();
+    int unsigned value = 0;
+    int index = held_waits.size() - 1;
+    while (held_done < 0) @(negedge clk);
+    held_cycles.push_back(held_done);
+    if (held_waits[index] < 0) fail("the reset met no access phase of the held write");
+    if (held_done != HELD_DONE_CYCLE)
+      fail($sformatf("write held through a reset %s completed in cycle %0d, expected %0d",
+                     held_phase(held_waits[index]), held_done, HELD_DONE_CYCLE));
+    if (apb_results[held_id].error)
+      fail($sformatf("write held through a reset %s completed with PSLVERR", held_phase(held_waits[index])));
+    apb_read(REG_LATENCY, value);
+    if (value != held_value)
+      fail($sformatf("LATENCY reads %0d after a write of %0d held through a reset %s", value, held_value,
+                     held_phase(held_waits[index])));
+  endtask
 
   task automatic regs_after_reset();
     int unsigned value = 0;
+    longint id_done = cycle - 1;
     if (!reset_checks) return;
 
-    // the read of ID was set up in intake cycle 0 and completes in cycle 2 with its one wait state
-    if (cycle - 1 != 2)
-      fail($sformatf("first access after the reset completed in cycle %0d, expected 2", cycle - 1));
-    apb_read(REG_LATENCY, value);
-    if (value != 32'(LATENCY_RESET))
-      fail($sformatf("LATENCY reads %0d after a write held through the reset", value));
+    // the read of ID is set up in the cycle after the held write completes
+    check_held_write();
+    if (id_done != held_done + 3)
+      fail($sformatf("read of ID after the held write completed in cycle %0d, expected %0d", id_done,
+                     held_done + 3));
+
+    // a second reset in the access cycle that the first did not meet
+    post_held_write();
+    if (held_waits[0] == 1) begin
+      while (apb_state != APB_SETUP) @(negedge clk);
+    end else begin
+      while (apb_state != APB_ACCESS || apb_waits != 0) @(negedge clk);
+    end
+    @(posedge clk);
+    #2 rst_n = 0;
+    repeat (gen.range(2, 6)) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+    check_held_write();
+
+    // the reset value back for the next read
+    apb_post(1, REG_LATENCY, 32'(LATENCY));
+    apb_drain();
     apb_read(REG_STICKY, value);
     if (value != 0) fail($sformatf("STICKY reads %08h after the reset", value));
   endtask
@@ -698,7 +755,14 @@
     end
     if (reset_checks) begin
       if (reset_negedge_checks == 0) fail("no output check inside the reset");
-      note = $sformatf("%s, %0d mid-cycle output checks in the reset", note, reset_negedge_checks);
+      if (longint'(held_waits.size()) != HELD_RESETS || longint'(held_cycles.size()) != HELD_RESETS ||
+          held_waits[0] + held_waits[1] != 1)
+        fail($sformatf("%0d resets met %0d held writes, not one after the setup cycle and one after the first access cycle",
+                       held_waits.size(), held_cycles.size()));
+      note = $sformatf("%s, %0d mid-cycle output checks in the resets", note, reset_negedge_checks);
+      foreach (held_cycles[index])
+        note = $sformatf("%s, write held through a reset %s done in cycle %0d", note, held_phase(held_waits[index]),
+                         held_cycles[index]);
     end
     if (drain_probe) begin
       if (drain_refused == 0)

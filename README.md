@@ -104,7 +104,7 @@ bits with the written ones.
 | bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`) |
 | capture SRAM | 4,096 steps with slip steps captured at +5x10^-4 and read back against the model, CAPPOS against the model, and with WARM_PEN 0 pass 1 repeated from the records and CAPPOS equal to the model's pass-1 LLRs on 3,968 steps; on 1010 data windows moved by 32 steps change 3,228 of them; a capture armed in mid-sector and carried over a short read; at the csr level every word of 12 captures on plain arrays and on the macro models | `make test-top` (`capture_slip`, `capture_rearm`, `capture_1010`), `make test-csr` |
 | sticky bits, counters and APB errors | every STICKY bit set by its event and cleared alone by W1C, counters saturating at 65,535 and cleared alone, every PSLVERR case | `make test-top` (`regs`, `sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`) |
-| reset | reset in mid-sector, outputs low through the reset and its synchronizer, a write held through the reset has no effect, the first access after the release completes, the next sector bit-exact | `make test-top` (`reset_sector`, `reset_traffic`) |
+| reset | reset in mid-sector and, in `reset_sector`, again before the next read, outputs low through each reset and its synchronizer; an APB write held through the reset until PREADY, once from after its setup cycle and once from after its first access cycle, completes in intake cycle 1 without PSLVERR and takes effect, and the next access follows with one wait state; the next sector bit-exact | `make test-top` (`reset_sector`, `reset_traffic`) |
 | known data | underruns on either track, a missed sync mark, a read aborted 8 bits before a sector's end and the sector retried with every known bit valid and right, a sector counted while a missed sector's first beat is still to come, and the count cleared at a read's end | `make test-top` (`kd_underrun`, `kd_underrun_t1`, `lms_kd_miss`, `kd_retry`, `kd_miss_pending`, `kd_count_reset`) |
 | noise cancellation, pass-2 over pass-1 errors | track 1: 579/1,357 (0.427), 304/1,021 (0.298), 232/897 (0.259); track 2: 1,187/1,768 (0.671), 715/1,408 (0.508), 479/1,237 (0.387) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
 | fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 579/581 (-0.3%), 304/323 (-5.9%), 232/223 (+4.0%); track 2: 1,187/1,183 (+0.3%), 715/736 (-2.9%), 479/495 (-3.2%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` |
