@@ -219,7 +219,8 @@ Top-level tests
    * - ``acq_max_gain_top``
      - two full sectors at zero noise and +5x10^-4 with every gain field of LOOP and GEAR written all ones,
        so the register holds each at its largest value, and track 2 delayed by half a bit from bit 16 of the
-       second preamble; LOOP and GEAR read back as the model's, every written bit once, in order and right
+       second preamble; LOOP and GEAR read back as the model's, every written bit once, in order and right,
+       T2_LOCK set and the second sector locked within 400 preamble bits
    * - ``wrap_noise_burst``
      - two full sectors at zero noise and +5x10^-4 with reader noise of sigma 40 codes on both readers over
        320 samples from 32 bits before a wrap of track 2's true phase, which cover the loop's hysteresis of

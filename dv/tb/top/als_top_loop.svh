@@ -35,7 +35,6 @@
   bit loop_reacq = 0;
   bit loop_loss = 0;
   bit loop_later = 0;
-  bit loop_settle = 1;
   bit loop_end_step = 0;
   bit loop_after_miss = 0;
   int unsigned loop_word = 0;
@@ -105,11 +104,10 @@
         written2.spared.push_back('{sector: 0, from: SECTOR_DATA_BITS - int'(LOOP_END_STEP_BITS) - 8, to: SECTOR_DATA_BITS});
         pass1.spared[1].push_back('{sector: 0, from: SECTOR_DATA_BITS - int'(LOOP_END_STEP_BITS) - 8, to: SECTOR_DATA_BITS});
       end
-      // gains above the usable range, where slips must still keep every bit once and in order
+      // every gain field written all ones, which the register clamps to the largest value of its range
       "acq_max_gain_top": begin
         als_chan_set(chan, "noiseless", 1.0);
         loop_sectors = 2;
-        loop_settle = 0;
         loop_word = (32'(LOOP_ACQ_LEN_DEFAULT) << 16) | LOOP_GAINS_MAX;
         loop_word_set = 1;
         loop_gear = GEAR_KI2_MAX;
@@ -342,7 +340,7 @@
       end
       figures = $sformatf("%s s%0d=%0d", figures, s, bits);
       if (s > 0 && bits > worst_later) worst_later = bits;
-      if (s > 0 && !loop_loss && loop_settle && bits > LOOP_DEADLINE_BITS)
+      if (s > 0 && !loop_loss && bits > LOOP_DEADLINE_BITS)
         fail($sformatf("sector %0d: phase error within %.2f bit only from preamble bit %0d, limit %0d", s,
                        LOOP_SETTLE, bits, LOOP_DEADLINE_BITS));
     end
@@ -367,7 +365,7 @@
         if (first_fall >= from && first_fall < loop_sector_instant(s + 1))
           fall_place = $sformatf("s%0d+%0d", s, longint'($ceil(first_fall - from)));
       end
-    if (first_lock < 0 && loop_settle) fail("T2_LOCK never set");
+    if (first_lock < 0) fail("T2_LOCK never set");
     if (loop_later && drops != 0)
       fail($sformatf("T2_LOCK fell %0d times after its first rise, first at %s", drops, fall_place));
     if (loop_loss) begin
