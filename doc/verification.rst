@@ -84,6 +84,16 @@ failing test that is listed in ``dv/tests/known_failures.txt`` is reported as a 
 other failure fails the target. A line there names a test, which covers every read of it, or one read of
 a test that a list runs several times, by its name, seed and plusargs (``top lock_later_neg 77``).
 
+A line can instead waive one kind of error of a test up to listed counts, by a field of its SUMMARY line
+(``top all_transition t2_1010_wrong=0/576/1822/2836``). The test counts those errors apart and prints the
+errors of every other check as ``other_errors``. The runner fails the test when ``other_errors`` is not
+zero, when a count is above the listed one, or when the field cannot be read, and otherwise reports it as
+a known failure. A lower count is reported so that the line can be tightened, and a test whose counts are
+all zero passes and is reported so that the line can be removed. ``all_transition`` and ``long_runs_t1``
+are listed so, with the wrong track-2 data bits of their two 1010 sectors in pass 1 and at the port
+(``t2_1010_wrong``, pass 1 by sector, then the port by sector). ``make coverage`` and the mutant runs
+still take such a line as naming the whole test.
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
@@ -127,7 +137,8 @@ Top-level tests
    * - ``zero_bank``
      - one sector with an all-zero perceptron
    * - ``all_transition``
-     - two sectors of 1010 data at zero noise
+     - two sectors of 1010 data at zero noise. Track 1 must be right in pass 1 and at the port, and the
+       wrong track-2 bits are counted per sector in pass 1 and at the port
    * - ``ber_short``
      - two sectors of the media-noise channel at 30 dB
    * - ``slip_pairing_pos``, ``slip_pairing_neg``

@@ -86,7 +86,7 @@ coverage: $(COV_DAT)
 	for result in $(patsubst %.dat,%.result,$(COV_DAT)); do \
 	  read -r status name < $$result; \
 	  [ $$status = PASS ] && continue; \
-	  if grep -qxF "$$name" <(sed -e 's/[[:space:]]*#.*$$//' -e 's/[[:space:]]*$$//' dv/tests/known_failures.txt); then \
+	  if grep -qxF "$$name" <(sed -e 's/[[:space:]]*#.*$$//' -e 's/[[:space:]]*$$//' -e 's/[[:space:]][a-z0-9_]*=[0-9/]*$$//' dv/tests/known_failures.txt); then \
 	    echo "KNOWN FAIL $$name"; else echo "FAIL $$name"; failed=1; fi; \
 	done; \
 	verilator_coverage -write $(COV_BUILD)/merged.dat $(COV_DAT) || failed=1; \

@@ -108,7 +108,7 @@ EOF
 
 # a top-level test listed as a known failure, which fails on the product too
 known_top_failure() {
-  grep -qx "top $1" <(sed -e 's/[[:space:]]*#.*$//' "$root/dv/tests/known_failures.txt")
+  grep -qx "top $1" <(sed -e 's/[[:space:]]*#.*$//' -e 's/[[:space:]][a-z0-9_]*=[0-9/]*$//' "$root/dv/tests/known_failures.txt")
 }
 
 bench_of() {

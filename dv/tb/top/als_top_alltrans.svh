@@ -42,6 +42,32 @@
   bit runs_port_bit[1:2][$];
   longint runs_pass1_read1[2] = '{-1, -1};
 
+  // Wrong track-2 bits of the 1010 sectors, in pass 1 and at the port by sector. Their errors are counted
+  // apart from the rest, so that a known-failures line can waive them alone.
+  bit t2_1010_test = 0;
+  int unsigned t2_1010_errors = 0;
+  int t2_1010_wrong[4] = '{0, 0, 0, 0};
+
+  function automatic void fail_t2_1010(string message);
+    t2_1010_errors++;
+    fail(message);
+  endfunction
+
+  function automatic string alltrans_summary();
+    if (!t2_1010_test) return "";
+    return $sformatf(" t2_1010_wrong=%0d/%0d/%0d/%0d other_errors=%0d", t2_1010_wrong[0], t2_1010_wrong[1],
+                     t2_1010_wrong[2], t2_1010_wrong[3], error_count - t2_1010_errors);
+  endfunction
+
+  // wrong track-2 decisions of one full sector, in data-bit order over the sectors
+  function automatic int t2_sector_wrong(ref bit decided[$], input int sector);
+    int wrong = 0;
+    for (int position = 0; position < SECTOR_DATA_BITS; position++)
+      if (int'(decided[sector*SECTOR_DATA_BITS+position]) != als_chan_bit(chan, 2, pass1.firsts[1][sector] + position))
+        wrong++;
+    return wrong;
+  endfunction
+
   // one read over the given sectors of both tracks, as add_read does for sectors of equal length
   task automatic runs_add_read(longint start, longint stop, int first_sector, int sectors);
     window_t window;
@@ -109,8 +135,20 @@
   task automatic configure_alltrans(output bit known);
     known = 1;
     case (test_name)
+      "all_transition": begin
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        data_pattern = CHAN_ALL_TRANSITION;
+        plan_full_sectors(2);
+        // decisions are checked per track and sector below
+        noisy_channel = 1;
+        stream2.keep_log = 1;
+        t2_1010_test = 1;
+        note = "two full sectors of 1010 data back to back at +2e-4, zero noise";
+      end
       "long_runs_t1", "long_runs_t2": begin
         runs_track = test_name == "long_runs_t1" ? 1 : 2;
+        t2_1010_test = runs_track == 1;
         als_chan_set(chan, "noiseless", 1.0);
         als_chan_set(chan, "t2_offset", 2.0e-4);
         plan_runs_reads();
@@ -127,7 +165,7 @@
 
   // LLRs of the data bits leaving pass 1 and pass 2, at the unit boundaries, and pass-1 errors of the first read
   always @(posedge clk)
-    if (rst_n && runs_track != 0 && !finished && cycle >= 0)
+    if (rst_n && (runs_track != 0 || t2_1010_test) && !finished && cycle >= 0)
       for (int lane = 0; lane < 2; lane++) begin
         if (dut.det2_vld[lane] === 1'b1) begin
           automatic int rec = int'(dut.det2_rec[31*lane+:31]);
@@ -210,7 +248,10 @@
       end
       if (absent != 0)
         fail($sformatf("track %0d pass %0d: %0d bits without a twin or design decision", track, pass, absent));
-      if (faults != 0)
+      if (faults != 0 && track == 2 && t2_1010_test)
+        fail_t2_1010($sformatf("track 2 pass %0d: %0d bits the twin on the true phase decides right are wrong in the design",
+                               pass, faults));
+      else if (faults != 0)
         fail($sformatf("track %0d pass %0d: %0d bits the twin on the true phase decides right are wrong in the design",
                        track, pass, faults));
       note = $sformatf("%s, track%0d pass%0d twin_wrong=%0d twin_right_design_wrong=%0d", note, track, pass,
@@ -219,9 +260,41 @@
     als_twin_chan_free(handle);
   endtask
 
+  // Track 1 must be right in both passes. Track-2 errors are counted per sector and pass, and every
+  // count must agree with the scoreboards' totals.
+  task automatic check_all_transition();
+    longint port_total = 0;
+    longint pass1_total = 0;
+    foreach (stream2.seen_log[beat]) begin
+      int fields = (stream2.seen_log[beat].keep & 2) != 0 ? 2 : 1;
+      for (int field = 0; field < fields; field++)
+        runs_port_bit[2].push_back(llr_value((stream2.seen_log[beat].data >> (8 * field)) & 63) > 0);
+    end
+    if (written1.bit_errors != 0) fail($sformatf("track 1: %0d bits decided wrong at the port", written1.bit_errors));
+    if (pass1.bit_errors[0] != 0) fail($sformatf("track 1: pass 1 decides %0d bits wrong", pass1.bit_errors[0]));
+    if (runs_port_bit[2].size() != 2 * SECTOR_DATA_BITS || runs_pass1_bit[2].size() != 2 * SECTOR_DATA_BITS) begin
+      fail($sformatf("track 2: %0d data bits at the port and %0d from pass 1, expected %0d", runs_port_bit[2].size(),
+                     runs_pass1_bit[2].size(), 2 * SECTOR_DATA_BITS));
+      return;
+    end
+    for (int sector = 0; sector < 2; sector++) begin
+      t2_1010_wrong[sector] = t2_sector_wrong(runs_pass1_bit[2], sector);
+      t2_1010_wrong[2+sector] = t2_sector_wrong(runs_port_bit[2], sector);
+      pass1_total += longint'(t2_1010_wrong[sector]);
+      port_total += longint'(t2_1010_wrong[2+sector]);
+    end
+    if (pass1_total != pass1.bit_errors[1] || port_total != written2.bit_errors)
+      fail($sformatf("track 2: %0d and %0d wrong bits in pass 1 and at the port by sector, %0d and %0d in all",
+                     pass1_total, port_total, pass1.bit_errors[1], written2.bit_errors));
+    if (pass1_total + port_total != 0)
+      fail_t2_1010($sformatf("track 2: pass 1 decides %0d and %0d bits of the two sectors wrong, the port %0d and %0d",
+                             t2_1010_wrong[0], t2_1010_wrong[1], t2_1010_wrong[2], t2_1010_wrong[3]));
+  endtask
+
   // decisions at the port per sector, against the written bits and the pass-2 LLRs
   task automatic check_alltrans();
     string figures = "";
+    if (t2_1010_test && runs_track == 0) check_all_transition();
     if (runs_track == 0) return;
     for (int track = 1; track <= 2; track++) begin
       stream_check stream = track == 1 ? stream1 : stream2;
@@ -271,10 +344,18 @@
       if ((track == runs_track || index_sector == RUNS_SECTORS) && wrong[index_sector] != 0)
         fail($sformatf("track %0d: sector %0d (%s) has %0d wrong bits", track, index_sector,
                        index_sector == RUNS_SECTORS ? "random data" : "long runs", wrong[index_sector]));
+      if (track == 2 && t2_1010_test && sector > 1) begin
+        t2_1010_wrong[2] = wrong[0];
+        t2_1010_wrong[3] = wrong[1];
+      end
       figures = $sformatf("%s track%0d_wrong=%0d/%0d/%0d longest=%0d/%0d", figures, track, wrong[0],
                           sector > 1 ? wrong[1] : -1, sector > 2 ? wrong[2] : -1, longest[0],
                           sector > 1 ? longest[1] : -1);
     end
+
+    if (t2_1010_test && runs_pass1_bit[2].size() >= RUNS_SECTORS * SECTOR_DATA_BITS)
+      for (int sector = 0; sector < RUNS_SECTORS; sector++)
+        t2_1010_wrong[sector] = t2_sector_wrong(runs_pass1_bit[2], sector);
 
     check_runs_twin();
 

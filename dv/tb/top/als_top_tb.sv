@@ -1217,9 +1217,9 @@ module als_top_tb;
         te_compared,
         te_delay
     );
-    $display("SUMMARY %s %s %s pass1_steps=%0d steps=%0d slips=%0d/%0d apb=%0d/%0d kd=%0d/%0d%s%s errors=%0d (%s)",
+    $display("SUMMARY %s %s %s pass1_steps=%0d steps=%0d slips=%0d/%0d apb=%0d/%0d kd=%0d/%0d%s%s%s errors=%0d (%s)",
              verdict, test_name, counts, pass1.compared, steps, slips1, slips2, apb_writes, apb_reads, kd_beats1,
-             kd_beats2, ber, extra, error_count, note);
+             kd_beats2, ber, extra, alltrans_summary(), error_count, note);
     if (error_count != 0) $fatal(1, "%s failed with %0d errors", test_name, error_count);
     $finish;
   endtask
@@ -1343,13 +1343,6 @@ module als_top_tb;
         nn_bank_file = "";
         noisy_channel = 1;
         note = "one full sector, default noise at +2e-4, all-zero perceptron";
-      end
-      "all_transition": begin
-        als_chan_set(chan, "noiseless", 1.0);
-        als_chan_set(chan, "t2_offset", 2.0e-4);
-        data_pattern = CHAN_ALL_TRANSITION;
-        plan_full_sectors(2);
-        note = "two full sectors of 1010 data back to back at +2e-4, zero noise";
       end
       "swap_skew": begin
         als_chan_set(chan, "noiseless", 1.0);

@@ -46,8 +46,27 @@ define TOP_RUN
 	echo "$$result $$name seed=$$seed$${args:+ $$args} budget=$$budget time=$$(( $$(date +%s) - start ))s log=$$log"
 endef
 
+# the counts of a test against the limits of its known-failures line, from its SUMMARY line
+define TOP_COUNTS
+	awk -v limit="$$limit" -v result=$$result -v name=$$name ' \
+	  /^SUMMARY/ { status = $$2; for (i = 4; i <= NF; i++) if (split($$i, kv, "=") == 2 && !(kv[1] in f)) f[kv[1]] = kv[2] } \
+	  END { split(limit, key, "="); n = split(key[2], want, "/"); seen = f[key[1]]; \
+	    if (status == "" || f["other_errors"] !~ /^[0-9]+$$/ || seen !~ /^[0-9]+(\/[0-9]+)*$$/ || split(seen, got, "/") != n) { \
+	      print "FAIL top " name ": no " key[1] " or other_errors in its SUMMARY line"; exit } \
+	    if (f["other_errors"] > 0 || (result != "PASS" && status != "FAIL")) { \
+	      print "FAIL top " name ": other checks failed (other_errors=" f["other_errors"] ")"; exit } \
+	    for (i = 1; i <= n; i++) { over += (got[i] + 0 > want[i] + 0); under += (got[i] + 0 < want[i] + 0); sum += got[i] } \
+	    text = "top " name " " key[1] "=" seen ", listed " key[2]; \
+	    tighten = under ? ", below the listed counts, so its line can be tightened" : ""; \
+	    if (over) print "FAIL " text ", above the listed counts"; \
+	    else if (result == "PASS") print "PASS " text (sum ? tighten : ", so its known-failures line can be removed"); \
+	    else if (sum == 0) print "FAIL " text ", failing with every count zero"; \
+	    else print "KNOWN FAIL " text tighten }' $$log
+endef
+
 # Every test of a list, failures listed in the known failures pass as known. A known failure names a
-# test ("top NAME"), or one read of a test that a list runs several times ("top NAME SEED PLUSARGS").
+# test ("top NAME"), or one read of a test that a list runs several times ("top NAME SEED PLUSARGS"), or
+# limits the counts of one SUMMARY field of a test ("top NAME FIELD=A/B/..."), whose other checks must pass.
 # A second argument gives every read a log of its own, named after its seed and plusargs.
 define TOP_LIST
 	@total=0; failed=0; known=0; \
@@ -57,7 +76,12 @@ define TOP_LIST
 	  total=$$((total + 1)); \
 	  tag=; [ -z "$(2)$$args" ] || tag=-$$seed$$(printf '%s' "$$args" | tr -s '+= ' '_'); \
 	  $(TOP_RUN); \
-	  if [ $$result != PASS ]; then \
+	  limit=$$(sed -e 's/[[:space:]]*#.*$$//' dv/tests/known_failures.txt | \
+	    awk -v name="$$name" '$$1 == "top" && $$2 == name && NF == 3 && $$3 ~ /^[a-z0-9_]+=[0-9]+(\/[0-9]+)*$$/ { print $$3 }'); \
+	  if [ -n "$$limit" ]; then \
+	    counts=$$($(TOP_COUNTS)); echo "$$counts"; \
+	    case "$$counts" in PASS*) ;; KNOWN*) known=$$((known + 1)) ;; *) failed=$$((failed + 1)) ;; esac; \
+	  elif [ $$result != PASS ]; then \
 	    read_key="top $$name $$seed$${args:+ $$args}"; \
 	    if sed -e 's/[[:space:]]*#.*$$//' -e 's/[[:space:]]*$$//' dv/tests/known_failures.txt | \
 	         grep -qxF -e "top $$name" -e "$$read_key"; then \

@@ -153,10 +153,12 @@ of a read only.
   this design 5,630 bits were wrong in pass 1 and 10,630 at the port, and before the warm-ups from the
   early decisions 33,872 at the port. 1010 reads at other offsets were not run at the top level. In the
   model the first field at -2x10^-4 and plus or minus 5x10^-4 coasts on 699 to 1,241 units and loses bits
-  in both fields.
+  in both fields. Only these track-2 counts are waived (`t2_1010_wrong=0/576/1822/2836`, pass 1 by sector,
+  then the port by sector), so every other check of the test must pass and a higher count fails.
 - `long_runs_t1`: pass 1 decides 0 and 512 track-2 bits of the 1010 read wrong and pass 2 158 and 1,656,
   for the same reason, where the twin on the true phase gets 0 and 0 in pass 1 (8,761 and 6,618 in pass
-  2). `long_runs_t2` passes.
+  2). Only these counts are waived (`t2_1010_wrong=0/512/158/1656`), as in `all_transition`.
+  `long_runs_t2` passes.
 - The burst hold cannot tell a burst from a real phase step. After a half-bit step in a preamble with
   default noise, holds start on the large errors near half a bit, and the phase returns within 0.1 bit
   1,161 to 1,481 bits after the step against 653 to 749 without the hold (`make loop-burst`, four seeds).
