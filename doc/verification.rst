@@ -84,6 +84,16 @@ failing test that is listed in ``dv/tests/known_failures.txt`` is reported as a 
 other failure fails the target. A line there names a test, which covers every read of it, or one read of
 a test that a list runs several times, by its name, seed and plusargs (``top lock_later_neg 77``).
 
+A line can instead waive one kind of error of a test up to listed counts, by a field of its SUMMARY line
+(``top all_transition t2_1010_wrong=0/576/1822/2836``). The test counts those errors apart and prints the
+errors of every other check as ``other_errors``. The runner fails the test when ``other_errors`` is not
+zero, when a count is above the listed one, or when the field cannot be read, and otherwise reports it as
+a known failure. A lower count is reported so that the line can be tightened, and a test whose counts are
+all zero passes and is reported so that the line can be removed. ``all_transition`` and ``long_runs_t1``
+are listed so, with the wrong track-2 data bits of their two 1010 sectors in pass 1 and at the port
+(``t2_1010_wrong``, pass 1 by sector, then the port by sector). ``make coverage`` and the mutant runs
+still take such a line as naming the whole test.
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
@@ -108,6 +118,12 @@ Top-level tests
      - four reads truncated after 2,000 data bits, 200 cycles apart
    * - ``reset_traffic``
      - reset in the data field of the first of three truncated reads
+   * - ``reset_sector``
+     - reset in the data field of a truncated read, a second reset before the next read, then a full
+       sector. An APB write to LATENCY is held through each reset until PREADY, one reset asserted after
+       its setup cycle and the other after its first access cycle. The outputs must be low from the cycle
+       the reset falls in until the release is synchronized, each held write must complete in intake
+       cycle 1 without PSLVERR and take effect, and the next access must follow it with one wait state
    * - ``lms_dd``
      - decision-directed LMS over two full sectors with noise at +5x10^-4
    * - ``lms_kd_miss``
@@ -121,7 +137,8 @@ Top-level tests
    * - ``zero_bank``
      - one sector with an all-zero perceptron
    * - ``all_transition``
-     - two sectors of 1010 data at zero noise
+     - two sectors of 1010 data at zero noise. Track 1 must be right in pass 1 and at the port, and the
+       wrong track-2 bits are counted per sector in pass 1 and at the port
    * - ``ber_short``
      - two sectors of the media-noise channel at 30 dB
    * - ``slip_pairing_pos``, ``slip_pairing_neg``
@@ -222,7 +239,8 @@ Top-level tests
    * - ``acq_max_gain_top``
      - two full sectors at zero noise and +5x10^-4 with every gain field of LOOP and GEAR written all ones,
        so the register holds each at its largest value, and track 2 delayed by half a bit from bit 16 of the
-       second preamble; LOOP and GEAR read back as the model's, every written bit once, in order and right
+       second preamble; LOOP and GEAR read back as the model's, every written bit once, in order and right,
+       T2_LOCK set and the second sector locked within 400 preamble bits
    * - ``wrap_noise_burst``
      - two full sectors at zero noise and +5x10^-4 with reader noise of sigma 40 codes on both readers over
        320 samples from 32 bits before a wrap of track 2's true phase, which cover the loop's hysteresis of

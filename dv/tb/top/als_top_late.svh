@@ -13,6 +13,7 @@
   );
 
   bit late_test = 0;
+  int late_t2_wrong[3] = '{0, 0, 0};
   int late_firsts[1:2];
   bit late_pass1_bit[1:2][$];
   bit late_pass2_bit[1:2][$];
@@ -154,10 +155,13 @@
                      als_chan_bit(chan, track, index), decided);
           end
         end
-        if (wrong[place] != 0)
-          fail($sformatf("track %0d: %s decides %0d of %0d data bits wrong, the first at data bit %0d", track,
-                         where, wrong[place], count,
-                         first[place]));
+        if (track == 2) late_t2_wrong[place] = wrong[place];
+        if (wrong[place] != 0 && track == 2)
+          fail_t2_1010($sformatf("track 2: %s decides %0d of %0d data bits wrong, the first at data bit %0d",
+                                 where, wrong[place], count, first[place]));
+        else if (wrong[place] != 0)
+          fail($sformatf("track 1: %s decides %0d of %0d data bits wrong, the first at data bit %0d", where,
+                         wrong[place], count, first[place]));
       end
 
       if (longint'(wrong[0]) != pass1.bit_errors[track-1])
@@ -172,3 +176,10 @@
     end
     note = $sformatf("%s,%s", note, figures);
   endtask
+
+  // track-2 bit errors in pass 1, pass 2 and at the port, apart from the other checks
+  function automatic string late_summary();
+    if (!late_test) return "";
+    return $sformatf(" t2_late_wrong=%0d/%0d/%0d other_errors=%0d", late_t2_wrong[0], late_t2_wrong[1],
+                     late_t2_wrong[2], error_count - t2_1010_errors);
+  endfunction

@@ -667,10 +667,9 @@ module als_top_tb;
     pending = '{0, 0};
     handshake = '{-1, -1};
     als_mdl_reset(model);
-    if (apb_state != APB_IDLE) fail("an apb access was cut by the reset");
-    psel_i <= 0;
-    penable_i <= 0;
-    apb_state = APB_IDLE;
+    // an access in flight is held through the reset, as APB4 requires, and its wait states count again
+    // from the release
+    apb_waits = 0;
     while (windows.size() != 0 && windows[0].read <= reset_read) void'(windows.pop_front());
     written1.drop_read(reset_read);
     written2.drop_read(reset_read);
@@ -1168,8 +1167,8 @@ module als_top_tb;
       if (slip_steps != null && !limit_test) check_slip_steps();
       if (limit_test) check_limit_reads();
       slip_conclude();
-      if (reset_read >= 0 && resets != 1)
-        fail($sformatf("%0d resets under traffic, expected 1", resets));
+      if (reset_read >= 0 && resets != regs_resets())
+        fail($sformatf("%0d resets, expected %0d", resets, regs_resets()));
       if (te_compared == 0) fail("no te word was compared");
       if (traffic_test) begin
         if (stream1.compared == 0 || stream2.compared == 0) fail("a stream delivered no beat");
@@ -1218,9 +1217,9 @@ module als_top_tb;
         te_compared,
         te_delay
     );
-    $display("SUMMARY %s %s %s pass1_steps=%0d steps=%0d slips=%0d/%0d apb=%0d/%0d kd=%0d/%0d%s%s errors=%0d (%s)",
+    $display("SUMMARY %s %s %s pass1_steps=%0d steps=%0d slips=%0d/%0d apb=%0d/%0d kd=%0d/%0d%s%s%s%s errors=%0d (%s)",
              verdict, test_name, counts, pass1.compared, steps, slips1, slips2, apb_writes, apb_reads, kd_beats1,
-             kd_beats2, ber, extra, error_count, note);
+             kd_beats2, ber, extra, alltrans_summary(), late_summary(), error_count, note);
     if (error_count != 0) $fatal(1, "%s failed with %0d errors", test_name, error_count);
     $finish;
   endtask
@@ -1344,13 +1343,6 @@ module als_top_tb;
         nn_bank_file = "";
         noisy_channel = 1;
         note = "one full sector, default noise at +2e-4, all-zero perceptron";
-      end
-      "all_transition": begin
-        als_chan_set(chan, "noiseless", 1.0);
-        als_chan_set(chan, "t2_offset", 2.0e-4);
-        data_pattern = CHAN_ALL_TRANSITION;
-        plan_full_sectors(2);
-        note = "two full sectors of 1010 data back to back at +2e-4, zero noise";
       end
       "swap_skew": begin
         als_chan_set(chan, "noiseless", 1.0);

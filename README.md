@@ -104,7 +104,7 @@ bits with the written ones.
 | bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`) |
 | capture SRAM | 4,096 steps with slip steps captured at +5x10^-4 and read back against the model, CAPPOS against the model, and with WARM_PEN 0 pass 1 repeated from the records and CAPPOS equal to the model's pass-1 LLRs on 3,968 steps; on 1010 data windows moved by 32 steps change 3,228 of them; a capture armed in mid-sector and carried over a short read; at the csr level every word of 12 captures on plain arrays and on the macro models | `make test-top` (`capture_slip`, `capture_rearm`, `capture_1010`), `make test-csr` |
 | sticky bits, counters and APB errors | every STICKY bit set by its event and cleared alone by W1C, counters saturating at 65,535 and cleared alone, every PSLVERR case | `make test-top` (`regs`, `sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`) |
-| reset | reset in mid-sector, outputs low through the reset and its synchronizer, a write held through the reset has no effect, the first access after the release completes, the next sector bit-exact | `make test-top` (`reset_sector`, `reset_traffic`) |
+| reset | reset in mid-sector and, in `reset_sector`, again before the next read, outputs low through each reset and its synchronizer; an APB write held through the reset until PREADY, once from after its setup cycle and once from after its first access cycle, completes in intake cycle 1 without PSLVERR and takes effect, and the next access follows with one wait state; the next sector bit-exact | `make test-top` (`reset_sector`, `reset_traffic`) |
 | known data | underruns on either track, a missed sync mark, a read aborted 8 bits before a sector's end and the sector retried with every known bit valid and right, a sector counted while a missed sector's first beat is still to come, and the count cleared at a read's end | `make test-top` (`kd_underrun`, `kd_underrun_t1`, `lms_kd_miss`, `kd_retry`, `kd_miss_pending`, `kd_count_reset`) |
 | noise cancellation, pass-2 over pass-1 errors | track 1: 579/1,357 (0.427), 304/1,021 (0.298), 232/897 (0.259); track 2: 1,187/1,768 (0.671), 715/1,408 (0.508), 479/1,237 (0.387) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
 | fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 579/581 (-0.3%), 304/323 (-5.9%), 232/223 (+4.0%); track 2: 1,187/1,183 (+0.3%), 715/736 (-2.9%), 479/495 (-3.2%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` |
@@ -153,7 +153,8 @@ of a read only.
   this design 5,630 bits were wrong in pass 1 and 10,630 at the port, and before the warm-ups from the
   early decisions 33,872 at the port. 1010 reads at other offsets were not run at the top level. In the
   model the first field at -2x10^-4 and plus or minus 5x10^-4 coasts on 699 to 1,241 units and loses bits
-  in both fields.
+  in both fields. Only these track-2 counts are waived (`t2_1010_wrong=0/576/1822/2836`, pass 1 by sector,
+  then the port by sector), so every other check of the test must pass and a higher count fails.
 - `make loop-late` fails. On 24 zero-noise reads of 7,000 cycles that start 300 to 512 bits before track
   1's mark, with track 2 written 1010 from data bit 0 and its preamble 20 to 120 bits after track 1's, the
   model decides 13 of them wrong on track 2 (up to 3,263 of about 13,500 bits, in both passes), while every
@@ -166,7 +167,8 @@ of a read only.
   many reads wrong or more.
 - `long_runs_t1`: pass 1 decides 0 and 512 track-2 bits of the 1010 read wrong and pass 2 158 and 1,656,
   for the same reason, where the twin on the true phase gets 0 and 0 in pass 1 (8,761 and 6,618 in pass
-  2). `long_runs_t2` passes.
+  2). Only these counts are waived (`t2_1010_wrong=0/512/158/1656`), as in `all_transition`.
+  `long_runs_t2` passes.
 - `alltrans_late_neg` (one read of 7,000 cycles from 300 bits before track 1's preamble end, random data on
   track 1 and 1010 on track 2 from data bit 0 at -2x10^-4, zero noise): pass 1, pass 2 and the port decide
   608 of 13,600 track-2 bits wrong from data bit 11,184 on, all at a relative phase of 0.163 to 0.342 bit,
@@ -174,7 +176,8 @@ of a read only.
   the RTL. Every track-1 bit is right. The 1010 field carries no timing information, so the loop coasts on
   the integrator value that the fast gear left after the first preamble of the read, and the phase error
   grows past half a bit (architecture manual, section Data without timing information). The integrator
-  was not measured on this read. `alltrans_late_pos`, the same read at +2x10^-4, passes.
+  was not measured on this read. Only these counts are waived (`t2_late_wrong=608/608/608`, pass 1, pass 2
+  and the port). `alltrans_late_pos`, the same read at +2x10^-4, passes.
 - The test channel cannot represent a head with T50 near one bit and crosstalk of track 2 into reader 1
   below 0.06 with that of track 1 into reader 2 at 0.2 to 0.3, because it has one crosstalk factor for
   both readers. `alltrans_late_neg` and `alltrans_late_pos` therefore run on the default channel (pw50 of
