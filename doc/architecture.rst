@@ -665,15 +665,26 @@ The detector keeps a decaying sum ``B`` of the tracking errors' magnitudes. In e
    trigger(m) = EN and B(m + 1) > 16 THR
 
 so ``B`` is about 16 times the mean ``|et|`` of the last few tens of errors, and ``|et|`` of -1024 counts
-as 1024. ``B`` stays at most 16,384. A trigger in cycle ``m`` starts a hold, or restarts a running one,
-that covers the cycles ``m`` to ``m + LEN``, counted in intake cycles of the read. Every tracking error
-that falls due in a held cycle is dropped: ``P`` is zero, and ``I`` and the gear count keep their values,
-so the loop coasts on ``I``. The lock count takes each dropped error as one outside LOCK_THR, because the
-loop does not track while it holds. The dropped errors still update ``B``, so a burst holds the loop for
-as long as its errors stay large, and for LEN cycles after that.
+as 1024. ``B`` stays at most 16,384.
 
-A hold lasts at most ``4 MAX`` intake cycles from the cycle that starts it. In its last cycle the hold
-ends, and no trigger is taken again until a tracking cycle whose ``B(m + 1)`` is at or below ``16 THR``.
+The hold counts the cycles of a read, which are the intake cycles from its first one to the last one
+before the read gate falls, whether a tracking error falls due in them or not (an acquisition cycle, for
+example). A trigger in cycle ``m`` holds the cycles ``m`` to ``m + LEN``. A hold is an unbroken run of
+held cycles. A trigger starts a hold when the cycle before it is not held, and otherwise extends the
+running hold to ``m + LEN``, so a trigger in the cycle right after a hold's last cycle extends that hold.
+Every tracking error that falls due in a held cycle is dropped: ``P`` is zero, and ``I`` and the gear count
+keep their values, so the loop coasts on ``I``. The lock count takes each dropped error as one outside
+LOCK_THR, because the loop does not track while it holds. The dropped errors still update ``B``, so a
+burst holds the loop for as long as its errors stay large, and for LEN cycles after that.
+
+A hold that starts in cycle ``s`` is cut in cycle ``s + 4 MAX - 1`` (cycle ``s`` when MAX is zero) if it
+is still held in that cycle, also when its last trigger and LEN would end it there. So every hold lasts
+at most ``max(4 MAX, 1)`` cycles, whatever LEN is. Only a cut bars triggers. After a cut none is taken
+until a tracking cycle later than the cut cycle has ``B(m + 1)`` at or below ``16 THR``, so the cycle after
+a cut is never held and a cut hold is never extended. A hold that runs out LEN cycles after its last
+trigger, before its cut cycle, bars nothing. Note that the bound limits each hold and not the share of
+held cycles: at LEN 16, triggers 18 cycles apart hold 17 of every 18 cycles with no cut.
+
 The bound is needed because the detector cannot tell a burst from a large phase error. Near half a bit of
 phase error the tracking errors are large and of either sign, so a half-bit step after an acquisition
 interval starts holds as well. With the defaults T2_LOCK still falls 57 to 95 bits after such a step, as
@@ -682,8 +693,11 @@ bits without the hold (``make loop-burst``, the reads of ``lock_loss_pos`` and `
 seeds).
 
 Acquisition errors and the kick are never held. A burst over a preamble is therefore followed by the
-acquisition error, and it can leave the loop a whole bit off until the next preamble. Reset and a read
-start clear ``B``, end a hold and lift the bar.
+acquisition error, and it can leave the loop a whole bit off until the next preamble. The tracking errors
+of a read's last 16 intake cycles would fall due after the read gate falls. They are neither applied nor
+held and leave ``B`` as it is. A hold that runs when the gate falls keeps its state, holds nothing
+outside the read and is ended by the next read start. Reset and a read start clear ``B``, end a hold and
+lift the bar.
 
 The loop sees a tracking error only in the cycle that applies it, 16 cycles after its intake cycle. The
 hold therefore drops the error that raises ``B`` above the threshold and every later one. The errors of the

@@ -276,9 +276,9 @@ write one to set.
      - BURST
      - RW
      - 0x40100381
-     - [0] EN, the burst hold, [13:4] THR (56), the hold threshold on the decaying sum of ``|et|`` in
-       units of 16, [23:16] LEN (16), the intake cycles held after the last error above it, [31:24] MAX
-       (64), the longest hold in units of 4 intake cycles
+     - [0] EN, the burst hold, [13:4] THR (56), the hold threshold on the decaying sum ``B`` of ``|et|``
+       in units of 16, [23:16] LEN (16), the cycles held after the last tracking cycle whose ``B`` exceeds
+       16 THR, [31:24] MAX (64), the bound of a hold in units of 4 intake cycles, one cycle when MAX is zero
    * - 0x0040, 0x0044
      - SATCNT1, SATCNT2
      - WC
@@ -393,15 +393,20 @@ BURST resets to 0x40100381 (EN 1, THR 56, LEN 16, MAX 64), so the burst hold of 
 noise (50 in units of 16, on the lowest SNR of ``make ber``) and the sums under a reader-noise burst of
 sigma 10 codes (65 and more). MAX of 64 (256 intake cycles) lets a hold outlast a burst of 320 samples
 and its tail, and bounds the hold when the errors stay large for another reason. Every value of the fields
-is accepted.
+is accepted. Like the other configuration registers, BURST must not change during a read. A write during
+a read takes effect in the cycle after its access phase, and each field is used as it then stands: a
+lower MAX cuts a running hold that is already past the new bound in its next held cycle, a new LEN applies
+from the next trigger, a new THR from the next tracking cycle, and with EN cleared no trigger is taken
+while a running hold runs on to its end or its cut.
 Acquisition errors are never held. A burst over a preamble can therefore take extra track-2 slips before
 the mark, which then frames the data field as usual, but T2_LOCK can be clear at the mark, so LOCKLOSS is
 set for a sector whose bits all arrive.
 
-HOLDCNT counts each hold once, in the cycle that starts it, within eight cycles of the intake cycle that
-applies the starting error. A retrigger of a running hold is not counted. A write of any value clears
-HOLDCNT, and a hold that starts in the cycle of the clear is kept in the count, while a hold that is
-running at the clear is not counted again.
+HOLDCNT counts each hold once, in cycle ``s + 1``, where ``s`` is the cycle that starts the hold by
+dropping its first tracking error. A trigger that extends a running hold, including one in the cycle right
+after the hold's last cycle, is not counted. A write of any value clears HOLDCNT in the last cycle of its
+access phase (the one with PREADY). A hold counted in that same cycle is kept, so HOLDCNT reads 1 after the
+clear, and a hold counted earlier is not counted again.
 
 T2_LOCK is the state of a lock detector on the track-2 tracking errors that the loop applies. Its count
 runs from 0 to 63. Each applied tracking error ``e`` with ``|e| <= LOCK_THR`` adds one, up to 63, and each

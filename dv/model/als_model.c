@@ -207,7 +207,7 @@ void als_mdl_cycle(void *h, int adc_valid, int r1_0, int r1_1, int r2_0, int r2_
     als_csr_loop_cfg(&m->csr, &m->itr.cfg);
     als_itr_intake(&m->itr, c, rd, x1, x2);
     m->lock_of[c & 63] = m->itr.loop.lock;
-    if (rd && m->itr.loop.burst_start)
+    if (m->itr.loop.burst_start)
         als_csr_count(&m->csr, CNT_BURST, c, 1);
     run_stages(m, c - 1, c - ALS_BACK_LAG);
 }

@@ -108,6 +108,8 @@ int als_mdl_itr_word(void *h);
 int als_mdl_itr_ted_acq(void *h);
 /* holds started so far */
 int als_mdl_itr_holds(void *h);
+/* 1 when the latest cycle dropped its tracking error in a burst hold */
+int als_mdl_itr_held(void *h);
 
 /* arithmetic kernels */
 int als_mdl_farrow(int xm1, int x0, int xp1, int xp2, int mu);

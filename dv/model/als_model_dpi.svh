@@ -87,6 +87,7 @@ import "DPI-C" function int als_mdl_itr_tau(input chandle h);
 import "DPI-C" function int als_mdl_itr_word(input chandle h);
 import "DPI-C" function int als_mdl_itr_ted_acq(input chandle h);
 import "DPI-C" function int als_mdl_itr_holds(input chandle h);
+import "DPI-C" function int als_mdl_itr_held(input chandle h);
 
 // arithmetic kernels
 import "DPI-C" function int als_mdl_farrow(input int xm1, input int x0, input int xp1, input int xp2, input int mu);

@@ -264,8 +264,9 @@ typedef struct {
     int64_t kick_at;
     int64_t kick_start;
     int64_t burst_sum;
-    int burst_left;
-    int burst_run;
+    int64_t burst_from;
+    int64_t burst_last;
+    int burst_prev;
     int burst_barred;
     int trk_seen;
     int trk_err;
@@ -300,6 +301,7 @@ typedef struct {
     als_loop_cfg_t cfg;
     als_loop_t loop;
     int in_read;
+    int tail;
     int64_t c0;
     int64_t j0;
     int64_t jnext;

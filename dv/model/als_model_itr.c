@@ -187,6 +187,7 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
     int trigger;
     int over;
     int in_hold;
+    int cut;
     int64_t x;
 
     fhold = acq_vld && loop_acq_fhold(l, cfg, loop_acq_slot(l, c - ALS_LOOP_DLY_ACQ));
@@ -200,29 +201,29 @@ void als_loop_cycle(als_loop_t *l, const als_loop_cfg_t *cfg, int64_t c, als_loo
             et = 0;
         }
 
-    /* Burst hold over the detecting cycle and the BURST_LEN intake cycles after it. The sum decays by 1/16 in
-       every tracking cycle, so it is about 16 times the mean |et| of the latest errors. A hold ends after
-       4 MAX intake cycles, and no hold starts again until a tracking error leaves the sum at or below the
+    /* Burst hold. A trigger in cycle m holds m to m + LEN. A hold is an unbroken run of held cycles, so a
+       trigger in the cycle after a hold's last one extends that hold. A hold from s is cut in s + 4 MAX - 1,
+       or in s for MAX 0, and only the cut bars triggers until a tracking error leaves the sum at or below the
        threshold. */
     if (trk_vld)
         l->burst_sum += (et < 0 ? -et : et) - (l->burst_sum >> ALS_BURST_DECAY);
-    over = cfg->burst_en && trk_vld && l->burst_sum > ((int64_t)cfg->burst_thr << ALS_BURST_DECAY);
-    trigger = over && !l->burst_barred;
-    in_hold = trigger || l->burst_left > 0;
+    over = trk_vld && l->burst_sum > ((int64_t)cfg->burst_thr << ALS_BURST_DECAY);
+    trigger = cfg->burst_en && over && !l->burst_barred;
+    in_hold = trigger || (l->burst_prev && c <= l->burst_last);
     l->trk_seen = trk_vld;
     l->trk_err = (int)et;
-    l->burst_start = trigger && l->burst_left == 0;
+    l->burst_start = trigger && !l->burst_prev;
     l->burst_held = trk_vld && in_hold;
-    if (in_hold && l->burst_run + 1 >= 4 * cfg->burst_max) {
-        l->burst_left = 0;
-        l->burst_run = 0;
+    if (l->burst_start)
+        l->burst_from = c;
+    if (trigger)
+        l->burst_last = c + cfg->burst_len;
+    cut = in_hold && c >= l->burst_from + (cfg->burst_max > 0 ? 4 * cfg->burst_max - 1 : 0);
+    l->burst_prev = in_hold && !cut;
+    if (cut)
         l->burst_barred = 1;
-    } else {
-        l->burst_left = trigger ? cfg->burst_len : (l->burst_left > 0 ? l->burst_left - 1 : 0);
-        l->burst_run = in_hold ? l->burst_run + 1 : 0;
-        if (trk_vld && !over)
-            l->burst_barred = 0;
-    }
+    else if (trk_vld && !over)
+        l->burst_barred = 0;
     if (l->burst_held) {
         trk_vld = 0;
         et = 0;
@@ -327,6 +328,34 @@ int als_itr_r(const als_itr_t *it, int reader, int64_t j0, int64_t j)
 void als_itr_intake(als_itr_t *it, int64_t c, int rd, const int *x1, const int *x2)
 {
     int lane;
+    int tail_start = 0;
+    int tail_held = 0;
+
+    it->loop.burst_start = 0;
+    it->loop.burst_held = 0;
+    if (!rd && it->in_read) {
+        it->in_read = 0;
+        it->loop.in_read = 0;
+        it->tail = 2;
+    }
+
+    /* The burst hold decides on a tracking error two cycles before the cycle that applies it, while the read
+       gate is still high, so the errors due in the two cycles after a read still update B, can be held and
+       can start a hold. Only the hold's own state is taken from them. */
+    if (it->tail > 0) {
+        als_loop_t tail = it->loop;
+        als_loop_slots_t slots;
+
+        it->tail--;
+        als_loop_cycle(&tail, &it->cfg, c, &slots);
+        tail_start = tail.burst_start;
+        tail_held = tail.burst_held;
+        it->loop.burst_sum = tail.burst_sum;
+        it->loop.burst_from = tail.burst_from;
+        it->loop.burst_last = tail.burst_last;
+        it->loop.burst_prev = tail.burst_prev;
+        it->loop.burst_barred = tail.burst_barred;
+    }
 
     if (rd && !it->in_read) {
         it->in_read = 1;
@@ -334,9 +363,6 @@ void als_itr_intake(als_itr_t *it, int64_t c, int rd, const int *x1, const int *
         it->j0 = it->jnext;
         it->tone_start = INT64_MIN / 2;
         als_loop_start(&it->loop, c);
-    } else if (!rd && it->in_read) {
-        it->in_read = 0;
-        it->loop.in_read = 0;
     }
     for (lane = 0; lane < 2; lane++) {
         it->x[0][(2 * c + lane) & (ALS_XHIST - 1)] = rd ? x1[lane] : 0;
@@ -346,6 +372,8 @@ void als_itr_intake(als_itr_t *it, int64_t c, int rd, const int *x1, const int *
     it->slot_c0[c & 63] = it->c0;
     if (rd)
         als_loop_cycle(&it->loop, &it->cfg, c, &it->slots[c & 63]);
+    it->loop.burst_start |= tail_start;
+    it->loop.burst_held |= tail_held;
 }
 
 /* Tone sums over the samples of the first TONE_LEN cycles of an acquisition interval. A preamble of 1100 is a
@@ -560,7 +588,7 @@ void als_mdl_itr_cycle(void *h, int rd, int x1_0, int x1_1, int x2_0, int x2_1, 
     x2[0] = als_sext((uint32_t)x2_0, 7);
     x2[1] = als_sext((uint32_t)x2_1, 7);
     als_itr_intake(&u->it, c, rd != 0, x1, x2);
-    if (rd && u->it.loop.burst_start)
+    if (u->it.loop.burst_start)
         u->holds++;
     als_itr_finish(&u->it, c - 1, &o);
     if (o.n)
@@ -594,3 +622,10 @@ int als_mdl_itr_word(void *h) { return (int)((itr_unit_t *)h)->it.loop.word; }
 int als_mdl_itr_ted_acq(void *h) { return ((itr_unit_t *)h)->ted_acq; }
 
 int als_mdl_itr_holds(void *h) { return ((itr_unit_t *)h)->holds; }
+
+int als_mdl_itr_held(void *h)
+{
+    itr_unit_t *u = (itr_unit_t *)h;
+
+    return u->it.loop.burst_held;
+}

@@ -48,16 +48,20 @@ module als_itr_burst (
     end
   end
 
-  // hold from a trigger to LEN cycles after the last one, cut after 4 MAX cycles
+  // Hold from a trigger to LEN cycles after the last one, cut 4 MAX cycles after its start. The run count
+  // is nonzero exactly when the cycle before was held and not cut, so a trigger right after a hold's last
+  // cycle extends that hold instead of starting one.
   reg [LEN_W-1:0] left_q;
   reg [RUN_W-1:0] run_q;
   reg barred_q;
-  wire over = csr_burst_en_i && trk && sum_next > thr_sum;
+  wire above = trk && sum_next > thr_sum;
+  wire over = csr_burst_en_i && above;
   wire trigger = over && !barred_q;
   wire holding = left_q != {LEN_W{1'b0}};
   wire in_hold = trigger || holding;
   wire [RUN_W-1:0] run_next = run_q + 1'b1;
   wire run_end = run_next >= {csr_burst_max_i, 2'b00};
+  wire start = trigger && run_q == {RUN_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,7 +84,7 @@ module als_itr_burst (
           left_q <= left_q - 1'b1;
         end
         run_q <= in_hold ? run_next : {RUN_W{1'b0}};
-        if (trk && !over) begin
+        if (trk && !above) begin
           barred_q <= 1'b0;
         end
       end
@@ -94,7 +98,7 @@ module als_itr_burst (
     if (!rst_n) begin
       itr_burst_start_s11_o <= 1'b0;
     end else begin
-      itr_burst_start_s11_o <= trigger && !holding;
+      itr_burst_start_s11_o <= start;
     end
   end
 

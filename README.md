@@ -161,6 +161,11 @@ of a read only.
   default noise, holds start on the large errors near half a bit, and the phase returns within 0.1 bit
   1,161 to 1,481 bits after the step against 653 to 749 without the hold (`make loop-burst`, four seeds).
   T2_LOCK still falls as before, because a held error counts as one outside LOCK_THR.
+- The bound of a burst hold limits each hold, not the share of held cycles, so a pattern of triggers can
+  hold the loop most of the time. At LEN 0 with `B` above the threshold in every second tracking cycle
+  half the errors are dropped for as long as the pattern lasts (`burst_alternate` in `make test-itr`), and
+  at LEN 16 triggers 18 cycles apart hold 17 of every 18 cycles with no cut and no bar (`burst_apart_18`).
+  No fix is planned.
 - Acquisition errors are never held, so a burst over a preamble can take extra track-2 slips before the
   mark and set LOCKLOSS for a sector whose bits all arrive (design review B2, model runs). The planned
   top-level test of that case was not written.
