@@ -7,6 +7,7 @@ module als_itr_sva (
     input logic [23:0] itr_r2_o,
     input logic        itr_rd_o,
     input logic        itr_sor_o,
+    input logic        rd,
     input logic        sor_s2,
     input logic        rd_s4,
     input logic        sor_s4,
@@ -55,7 +56,10 @@ module als_itr_sva (
     input logic        burst_holding,
     input logic        burst_start,
     input logic [14:0] burst_sum,
-    input logic [ 9:0] burst_run,
+    input logic        burst_trk,
+    input logic [10:0] burst_ted,
+    input logic        burst_en,
+    input logic [ 9:0] burst_thr,
     input logic [ 7:0] burst_max
 );
 
@@ -283,8 +287,37 @@ module als_itr_sva (
   a_gear_step :
   assert property (!read_start && !gear_clear |=> gear_q == $past(gear_next));
 
+  // GEAR_LEN and MAX as they stood at the latest read start, which software may change only between reads
+  logic [9:0] gear_len_start;
+  logic [7:0] burst_max_start;
+  logic       gear_kept_q;
+  logic       max_kept_q;
+  logic       gear_kept;
+  logic       max_kept;
+
+  always_comb begin
+    gear_kept = read_start || gear_kept_q && gear_len == gear_len_start;
+    max_kept  = read_start || max_kept_q && burst_max == burst_max_start;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gear_len_start  <= '0;
+      burst_max_start <= '0;
+      gear_kept_q     <= 1'b0;
+      max_kept_q      <= 1'b0;
+    end else begin
+      if (read_start) begin
+        gear_len_start  <= gear_len;
+        burst_max_start <= burst_max;
+      end
+      gear_kept_q <= gear_kept;
+      max_kept_q  <= max_kept;
+    end
+  end
+
   a_gear_limit :
-  assert property ($stable(gear_len) && gear_q <= gear_len |=> gear_q <= gear_len);
+  assert property (gear_kept && !read_start |-> gear_q <= gear_len);
 
   a_phase_range :
   assert property (tau_value >= TAU_LO && tau_value <= TAU_HI);
@@ -312,7 +345,7 @@ module als_itr_sva (
   end
 
   a_acq_interval :
-  assert property (!read_start |-> acq_mode == acq_expect);
+  assert property (rd && !read_start |-> acq_mode == acq_expect);
 
   a_one_error_per_cycle :
   assert property (!(acq_apply && trk_apply));
@@ -431,15 +464,68 @@ module als_itr_sva (
   a_burst_lock_down :
   assert property (burst_hold |-> ##2 !lock_inside);
 
+  // held cycles of the read, a hold being an unbroken run of them
+  logic held;
+  logic held_q;
+  logic barred_q;
+  logic hold_first;
+  logic hold_cut;
+  logic over_thr;
+  int   age;
+  int   age_q;
+  int   bound;
+  int   sum_next;
+  int   ted_mag;
+
+  always_comb begin
+    held = rd && !read_start && (burst_trigger || burst_holding);
+    hold_first = held && !held_q;
+    age = hold_first ? 0 : age_q + 1;
+    bound = burst_max == 8'd0 ? 1 : 4 * int'(burst_max);
+    hold_cut = held && age == bound - 1;
+    ted_mag = int'(signed'(burst_ted)) < 0 ? -int'(signed'(burst_ted)) : int'(signed'(burst_ted));
+    sum_next = int'(burst_sum) - (int'(burst_sum) >> 4) + ted_mag;
+    over_thr = sum_next > 16 * int'(burst_thr);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q   <= 1'b0;
+      barred_q <= 1'b0;
+      age_q    <= 0;
+    end else if (read_start) begin
+      held_q   <= 1'b0;
+      barred_q <= 1'b0;
+      age_q    <= 0;
+    end else if (rd) begin
+      held_q <= held;
+      age_q  <= held ? age : 0;
+      if (hold_cut) barred_q <= 1'b1;
+      else if (burst_trk && !over_thr) barred_q <= 1'b0;
+    end
+  end
+
   a_burst_bound :
-  assert property ($stable(burst_max) && (int'(burst_run) < 4 * int'(burst_max) || burst_run == 10'd0) |=>
-      int'(burst_run) < 4 * int'(burst_max) || burst_run == 10'd0);
+  assert property (max_kept && held |-> age < bound);
+
+  a_burst_bar :
+  assert property (rd && !read_start && barred_q |-> !held);
+
+  a_burst_first :
+  assert property (hold_first |-> burst_trk && burst_en && over_thr);
 
   a_burst_gear_kept :
   assert property (burst_hold && !read_start && !gear_clear |=> $stable(gear_q));
 
+  logic start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) start_q <= 1'b0;
+    else start_q <= hold_first;
+  end
+
   a_burst_start_once :
-  assert property (burst_start |-> $past(burst_trigger && !burst_holding));
+  assert property (burst_start == start_q);
 
   a_burst_sum_range :
   assert property (int'(burst_sum) <= BURST_SUM_MAX);
@@ -450,6 +536,9 @@ module als_itr_sva (
   c_burst_retrigger :
   cover property (burst_trigger && burst_holding);
 
+  c_burst_extend :
+  cover property (held && !burst_holding && held_q);
+
   c_burst_acq :
   cover property (burst_holding && acq_mode);
 
@@ -457,7 +546,7 @@ module als_itr_sva (
   cover property (burst_holding && read_start);
 
   c_burst_cut :
-  cover property (burst_holding && int'(burst_run) + 1 == 4 * int'(burst_max));
+  cover property (hold_cut && age > 0);
 
   c_kick :
   cover property (kick_apply);
@@ -512,6 +601,7 @@ bind als_itr als_itr_sva u_als_itr_sva (
     .itr_r2_o     (itr_r2_o),
     .itr_rd_o     (itr_rd_o),
     .itr_sor_o    (itr_sor_o),
+    .rd           (eq_xrd_i),
     .sor_s2       (eq_xsor_i),
     .rd_s4        (rd_s4),
     .sor_s4       (sor_pipe[1]),
@@ -560,6 +650,9 @@ bind als_itr als_itr_sva u_als_itr_sva (
     .burst_holding(u_burst.holding),
     .burst_start  (itr_burst_o),
     .burst_sum    (u_burst.sum_q),
-    .burst_run    (u_burst.run_q),
+    .burst_trk    (u_burst.trk),
+    .burst_ted    (u_burst.frm_ted_i),
+    .burst_en     (csr_burst_en_i),
+    .burst_thr    (csr_burst_thr_i),
     .burst_max    (csr_burst_max_i)
 );
