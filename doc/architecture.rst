@@ -694,10 +694,13 @@ seeds).
 
 Acquisition errors and the kick are never held. A burst over a preamble is therefore followed by the
 acquisition error, and it can leave the loop a whole bit off until the next preamble. The tracking errors
-of a read's last 16 intake cycles would fall due after the read gate falls. They are neither applied nor
-held and leave ``B`` as it is. A hold that runs when the gate falls keeps its state, holds nothing
-outside the read and is ended by the next read start. Reset and a read start clear ``B``, end a hold and
-lift the bar.
+of a read's last 16 intake cycles fall due in the 16 cycles after the read gate falls. The hold decides on
+an error two cycles before the cycle that applies it, so the errors due in the first two of those cycles
+are still decided on while the gate is high. They update ``B``, can be held and can start a hold, which
+HOLDCNT counts, and an error of the two that is not held changes only loop state that the next read start
+clears. The errors due in the later 14 cycles are neither applied nor held and leave ``B`` as it is.
+A hold that runs when the gate falls keeps its state, holds nothing after those two cycles and is ended by
+the next read start. Reset and a read start clear ``B``, end a hold and lift the bar.
 
 The loop sees a tracking error only in the cycle that applies it, 16 cycles after its intake cycle. The
 hold therefore drops the error that raises ``B`` above the threshold and every later one. The errors of the

@@ -13,7 +13,7 @@ output, D5 to D7 for reacquisition and the lock count (K1, K2), and D8 to D10 fo
 part of the track-2 early decisions (X1), whose lock runs gave X2 and X3, W1 and W2 for the
 warm-ups that start from the early decisions, G1 for the slip guard of the timing loop, I1 to I3
 for the integrator with fraction bits and two tracking gears, T1 to T12 for the preamble tone
-estimate, B1 to B4 for the burst hold, L1 to L5 for the ranges of the loop gains, whose sweep found L6,
+estimate, B1 to B6 for the burst hold and its checkers, L1 to L5 for the ranges of the loop gains, whose sweep found L6,
 H1 to H5 for the frequency hold of an interval on a locked loop, and N1 and N2 for a correction of the
 integrator by the tone kick, which was removed. Each row gives the failing case, its
 severity, the fix now in the architecture manual, and the test or run that covers it. A test named here as
@@ -691,6 +691,35 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - The architecture manual states that the hold drops the detecting error and every later one, and
        that the errors of earlier cycles are applied.
      - ``wrap_noise_burst``, ``wrap_noise_burst_low``; wrap reads of ``make loop-burst``
+   * - B5
+     - The bound, HOLDCNT and the bar had no common definition of a hold. At LEN 2, MAX 9, a trigger in
+       ``m``, ``B`` at or below ``16 THR`` in ``m + 1`` and ``m + 2`` and above it from ``m + 3`` on, HOLDCNT
+       counted a second hold in ``m + 3`` while the cut still came in ``m + 35`` from the first start, and
+       at LEN 0 every trigger counted as a hold of its own, so the bound of ``4 MAX`` from a hold's start
+       never acted.
+     - serious
+     - A hold is an unbroken run of held cycles. A trigger right after a hold's last cycle extends it, the
+       cut comes ``4 MAX - 1`` cycles after the hold's start (in the start cycle for MAX 0), the cycle
+       after a cut is never held, and only a cut bars. HOLDCNT counts a hold once, one cycle after its
+       start, and counts no extension.
+     - ``burst_retrigger``, ``burst_after_end``, ``burst_at_len``, ``burst_len_zero`` and the other
+       scripted ``burst_`` cases of ``make test-itr`` (held cycles, HOLDCNT pulses and loop word of every
+       cycle against the model, hold count worked out by hand), ``a_burst_bound``, ``a_burst_bar``,
+       ``a_burst_start_once`` in the timing-loop checker
+   * - B6
+     - Checkers fired on legal register writes between reads. With GEAR_LEN 300, a read that took the gear
+       count to 300, and GEAR_LEN written below 200 900 cycles after the read gate fell,
+       ``a_gear_limit`` failed in the cycle after the write. With BURST at EN 1, THR 30, LEN 200, MAX 255,
+       a read that ended in a hold, and LEN 2, MAX 1 written 900 cycles later, ``a_burst_bound`` failed.
+       ``a_acq_interval`` failed in the same way when ACQ_LEN was lowered while the interval of a framing
+       start late in the read still counted down. Each compared state left by the last read with a limit
+       that software may change between reads, while a read start clears that state.
+     - minor
+     - The checkers judge the read only. The gear count stays at or below GEAR_LEN in a read whose
+       GEAR_LEN is unchanged since its start, a held cycle lies less than ``max(4 MAX, 1)`` cycles after
+       its hold's start in a read whose MAX is unchanged, and the acquisition mode is checked in read
+       cycles.
+     - ``gear_len_write``, ``burst_max_write``, ``acq_len_write`` in ``make test-itr``
    * - L1
      - Upper limits alone cannot keep the loop stable, because a proportional gain that is too small for
        its integral gain fails as well. With every other field at reset, TRK_KP 0, 3 and 6 gave 35, 33 and

@@ -402,8 +402,9 @@ Acquisition errors are never held. A burst over a preamble can therefore take ex
 the mark, which then frames the data field as usual, but T2_LOCK can be clear at the mark, so LOCKLOSS is
 set for a sector whose bits all arrive.
 
-HOLDCNT counts each hold once, in cycle ``s + 1``, where ``s`` is the cycle that starts the hold by
-dropping its first tracking error. A trigger that extends a running hold, including one in the cycle right
+HOLDCNT counts each hold once, in cycle ``s - 1``, where ``s`` is the cycle that starts the hold by
+dropping its first tracking error (the loop decides on an error two cycles before the cycle that applies
+it). A trigger that extends a running hold, including one in the cycle right
 after the hold's last cycle, is not counted. A write of any value clears HOLDCNT in the last cycle of its
 access phase (the one with PREADY). A hold counted in that same cycle is kept, so HOLDCNT reads 1 after the
 clear, and a hold counted earlier is not counted again.

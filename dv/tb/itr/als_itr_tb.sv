@@ -7,6 +7,11 @@ module als_itr_tb;
   localparam int TED_LAT = 14;
   localparam int PRE_LAT = 13;
   localparam int PRE_END_GUARD = 8;
+  // A model cycle's burst decision is made two cycles before its loop word, and its HOLDCNT pulse
+  // follows one cycle after the decision.
+  localparam int HELD_LAT = -2;
+  localparam int START_LAT = -1;
+  localparam int WRITE_LAT = 2;
   localparam int unsigned LOCK_RESET = 32'h0C28_0330;
   localparam int unsigned GEAR_RESET = 32'h13FF_0005;
   localparam int unsigned TONE_RESET = 32'h0410_0805;
@@ -28,8 +33,34 @@ module als_itr_tb;
     TED_ZERO,
     TED_RANDOM,
     TED_CLOSED,
-    TED_PULSE
+    TED_PULSE,
+    TED_SCRIPT
   } ted_src_e;
+
+  // error shapes of the scripted cases, by intake cycle of the read
+  typedef enum int {
+    SCRIPT_RETRIGGER,
+    SCRIPT_LONG,
+    SCRIPT_AFTER_END,
+    SCRIPT_CUT_AT_THR,
+    SCRIPT_CUT_AT_THR_SHORT,
+    SCRIPT_HIGH,
+    SCRIPT_HIGH_DIP_50,
+    SCRIPT_HIGH_DIP_36,
+    SCRIPT_SINGLE,
+    SCRIPT_AT_LEN,
+    SCRIPT_ALTERNATE,
+    SCRIPT_APART_18,
+    SCRIPT_READ_END
+  } script_e;
+
+  // levels of the decaying sum B that a scripted case steers to
+  typedef enum int {
+    B_ZERO,
+    B_HALF,
+    B_AT,
+    B_ABOVE
+  } level_e;
 
   typedef struct {
     string       name;
@@ -72,6 +103,14 @@ module als_itr_tb;
     int          alone;
     int unsigned gear;
     int          want_fhold;
+    script_e     script;
+    int          write_after;
+    int unsigned write_gear;
+    int unsigned write_burst;
+    int          want_starts;
+    int          write_on;
+    int          write_acq_len;
+    int          pre_before_end;
   } case_t;
 
   logic        clk;
@@ -191,7 +230,11 @@ module als_itr_tb;
   int e_lock[];
   int e_word[];
   int e_holds;
+  int e_held[];
+  int e_start[];
   int s_to_end[];
+  int s_age[];
+  int write_cycle;
 
   int unsigned total_errors;
   int unsigned total_cycles;
@@ -207,6 +250,19 @@ module als_itr_tb;
   int word_peak;
   int tau_low;
   int tau_high;
+
+  // burst hold and HOLDCNT pulse of every cycle, taken at its clock edge
+  int p_held[];
+  int p_start[];
+  int p_index;
+
+  always @(posedge clk) begin
+    if (p_index >= 0 && p_index < p_held.size()) begin
+      p_held[p_index]  = int'(u_dut.burst_hold_s10 === 1'b1);
+      p_start[p_index] = int'(itr_burst === 1'b1);
+      p_index++;
+    end
+  end
 
   function automatic void fail(string message);
     total_errors++;
@@ -241,6 +297,54 @@ module als_itr_tb;
     endcase
   endfunction
 
+  // tracking error of a scripted case in cycle a of the read, of alternating sign
+  function automatic int script_error(script_e script, int a);
+    int size;
+    case (script)
+      // THR 30: one trigger, two cycles at or below the threshold, then above it from the third on
+      SCRIPT_RETRIGGER: size = a < 200 || a >= 300 ? 20 : (a == 200 ? 200 : (a < 203 ? 0 : 1000));
+      // THR 30: above the threshold for over 100 cycles, again for some 40, then for one
+      SCRIPT_LONG:
+      size = (a >= 200 && a < 260) || (a >= 420 && a < 424) ? 1000 : (a == 540 ? 200 : 20);
+      default: size = 0;
+    endcase
+    return size;
+  endfunction
+
+  // Level of B after the tracking error of cycle a of the read. Cycle 200 is the first trigger m. Every error
+  // before cycle 100 is zero, so B is zero there however many of the first errors the loop takes.
+  function automatic level_e script_level(script_e script, int a);
+    if (a < 200) return a < 195 ? B_ZERO : B_HALF;
+    case (script)
+      // LEN 10: a trigger one cycle after the first hold's last cycle, later one two cycles after it
+      SCRIPT_AFTER_END:
+      return a == 200 || a == 211 || a == 400 || a == 412 ? B_ABOVE :
+          (a < 230 || (a > 400 && a < 430) ? B_AT : (a >= 385 && a < 400 ? B_HALF : B_ZERO));
+      // LEN 2, MAX 9: at 16 THR in the cut cycle m + 35, above it before and after
+      SCRIPT_CUT_AT_THR: return a == 235 ? B_AT : (a < 300 ? B_ABOVE : B_ZERO);
+      // LEN 255, MAX 1: above in m, at 16 THR in m + 1 to the cut cycle m + 3, above from m + 4
+      SCRIPT_CUT_AT_THR_SHORT: return a > 200 && a < 204 ? B_AT : (a < 300 ? B_ABOVE : B_ZERO);
+      SCRIPT_HIGH: return a < 500 ? B_ABOVE : B_ZERO;
+      // one cycle at 16 THR in m + 50 or in m + 36, the cycle after the cut at MAX 9
+      SCRIPT_HIGH_DIP_50: return a == 250 ? B_AT : (a < 300 ? B_ABOVE : B_ZERO);
+      SCRIPT_HIGH_DIP_36: return a == 236 ? B_AT : (a < 300 ? B_ABOVE : B_ZERO);
+      // LEN 2: triggers in m and m + LEN
+      SCRIPT_AT_LEN: return a == 200 || a == 202 ? B_ABOVE : (a < 220 ? B_AT : B_ZERO);
+      SCRIPT_ALTERNATE: return a < 300 ? (a % 2 == 0 ? B_ABOVE : B_AT) : B_ZERO;
+      SCRIPT_APART_18: return a < 380 ? ((a - 200) % 18 == 0 ? B_ABOVE : B_AT) : B_ZERO;
+      // above from m to the read's end at cycle 599
+      SCRIPT_READ_END: return a >= 560 ? B_ABOVE : B_ZERO;
+      default: return B_ZERO;
+    endcase
+  endfunction
+
+  // error that takes B from sum to the level, 16 THR + THR / 2 for above
+  function automatic int script_step(level_e level, int sum, int thr);
+    int kept = sum - (sum >> 4);
+    int target = level == B_ABOVE ? 16 * thr + thr / 2 : (level == B_AT ? 16 * thr : (level == B_HALF ? 8 * thr : 0));
+    return target > kept ? target - kept : 0;
+  endfunction
+
   // read gate pattern, samples and expected values from the model
   function automatic void build_case(case_t tc);
     int n = tc.cycles;
@@ -258,6 +362,8 @@ module als_itr_tb;
     real true_phase;
     int bank;
     int pulse_sign;
+    int holds_before;
+    int script_sum = 0;
 
     s_rd = new[n];
     s_sor = new[n];
@@ -274,6 +380,8 @@ module als_itr_tb;
     e_r2 = new[n];
     e_lock = new[n];
     e_word = new[n];
+    e_held = new[n];
+    e_start = new[n];
 
     rng_state = longint'(tc.seed) * 64'd2654435761 + 64'd12345;
     bank = 0;
@@ -294,10 +402,18 @@ module als_itr_tb;
       end
     end
 
-    // intake cycles left in the read of each cycle
+    // intake cycles left in the read of each cycle, and cycles since its start
     s_to_end = new[n];
     for (c = n - 1; c >= 0; c--)
       s_to_end[c] = s_rd[c] == 0 ? 0 : (c + 1 < n && s_sor[c+1] == 0 ? s_to_end[c+1] + 1 : 1);
+    s_age = new[n];
+    for (c = 0; c < n; c++) s_age[c] = s_sor[c] != 0 || c == 0 ? 0 : s_age[c-1] + 1;
+
+    // register write write_after cycles after the first read ends
+    write_cycle = -1;
+    if (tc.write_on != 0)
+      for (c = 1; c < n && write_cycle < 0; c++)
+      if (s_rd[c-1] != 0 && s_rd[c] == 0) write_cycle = c + tc.write_after;
 
     // reader streams, zero outside reads as the intake delivers them
     phase1 = rng_unit() * 4.0;
@@ -378,6 +494,23 @@ module als_itr_tb;
             err  = $rtoi($floor(diff * real'(tc.ted_span) + 0.5)) + rng_range(-3, 3);
           end
           TED_PULSE: err = s_sor[c] != 0 ? pulse_sign * tc.ted_span : 0;
+          TED_SCRIPT: begin
+            int thr = int'(tc.burst[13:4]);
+            if (s_sor[c] != 0) script_sum = 0;
+            if (tc.script == SCRIPT_SINGLE) begin
+              err = s_age[c] == 200 ? 150 : (s_age[c] >= 100 ? 12 : 0);
+            end else if (tc.script <= SCRIPT_LONG) begin
+              err = script_error(tc.script, s_age[c]);
+            end else begin
+              level_e level = script_level(tc.script, s_age[c]);
+              err = script_step(level, script_sum, thr);
+              if (err > 1023 || (level == B_ABOVE && script_sum - (script_sum >> 4) + err <= 16 * thr) ||
+                  (level == B_AT && script_sum - (script_sum >> 4) + err != 16 * thr))
+                fail($sformatf("%s c=%0d script cannot reach its level from %0d", tc.name, c, script_sum));
+            end
+            script_sum = script_sum - (script_sum >> 4) + (err < 0 ? -err : err);
+            if (s_age[c] % 2 != 0) err = -err;
+          end
           default: err = 0;
         endcase
         if (rng_range(0, 999) < tc.outlier_per_mille) err = rng_range(0, 1) != 0 ? 400 : -400;
@@ -390,16 +523,26 @@ module als_itr_tb;
         s_ted[c]  = err;
         s_tedv[c] = vld;
         // framing starts only where a read runs on for the start latency, as the read gate gap ensures
-        s_pre[c]  = int'(rd != 0 && rng_range(0, 999) < tc.pre_per_mille);
+        s_pre[c]  = int'(rd != 0 && (rng_range(0, 999) < tc.pre_per_mille || s_to_end[c] == tc.pre_before_end));
         for (int i = 1; i <= PRE_END_GUARD; i++)
         if (c + i >= n || s_rd[c+i] == 0 || s_sor[c+i] != 0) s_pre[c] = 0;
       end
 
+      if (write_cycle >= 0 && c == write_cycle + WRITE_LAT) begin
+        als_mdl_itr_gear(model, tc.write_gear);
+        als_mdl_itr_burst(model, tc.write_burst);
+        if (tc.write_acq_len >= 0)
+          als_mdl_itr_config(model, tc.acq_kp, tc.acq_ki, tc.trk_kp, tc.trk_ki, tc.write_acq_len, tc.preeq,
+                             tc.lock);
+      end
+      holds_before = als_mdl_itr_holds(model);
       als_mdl_itr_cycle(model, rd, wrap_sample(x1_0), wrap_sample(x1_1), wrap_sample(x2_0),
                         wrap_sample(x2_1), err & 2047, vld, kind, bin, count, r1, r2, lock);
       if (c < n && s_pre[c] != 0) als_mdl_itr_pre2(model);
       if (c < n) e_lock[c] = lock;
       if (c < n) e_word[c] = als_mdl_itr_word(model);
+      if (c < n) e_held[c] = als_mdl_itr_held(model);
+      if (c < n) e_start[c] = als_mdl_itr_holds(model) - holds_before;
       if (rd != 0) begin
         int word = als_mdl_itr_word(model);
         int tau = als_mdl_itr_tau(model);
@@ -480,6 +623,9 @@ module als_itr_tb;
     rst_n = 1'b1;
 
     last_checked = tc.reset_at >= 0 ? tc.reset_at - LAT - 1 : n - 1;
+    p_held = new[n + LAT + 4];
+    p_start = new[n + LAT + 4];
+    p_index = 0;
     // the first intake is on the port in the first cycle after the reset release
     for (int t = 0; t < n + LAT + 4; t++) begin
       int c;
@@ -574,6 +720,19 @@ module als_itr_tb;
       c = t - PRE_LAT;
       pre2 = c >= 0 && c < n && s_pre[c] != 0;
 
+      // register write between reads
+      if (t == write_cycle) begin
+        if (tc.write_gear != tc.gear && u_dut.u_loop.gear_q != tc.gear[25:16])
+          fail($sformatf("%s gear count %0d at the write, not GEAR_LEN", tc.name, u_dut.u_loop.gear_q));
+        if (tc.write_burst != tc.burst && u_dut.u_burst.run_q == '0)
+          fail($sformatf("%s no burst hold running at the write", tc.name));
+        trk_ki2  = tc.write_gear[4:0];
+        gear_len = tc.write_gear[25:16];
+        fhold    = tc.write_gear[28];
+        burst    = tc.write_burst;
+        if (tc.write_acq_len >= 0) acq_len = 10'(tc.write_acq_len);
+      end
+
       // loop word of intake t, except in a read's first cycle, where the oscillator takes zero
       if (t < n && t <= last_checked && s_rd[t] != 0 && s_sor[t] == 0 &&
           int'(signed'(u_dut.w_s2)) != e_word[t])
@@ -588,7 +747,8 @@ module als_itr_tb;
       if (u_dut.u_loop.acq_restart && u_dut.u_loop.freq_hold != u_dut.u_loop.freq_hold_q) flips++;
       @(negedge clk);
     end
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
+    p_index = -1;
 
     if (tc.want_slip2 != 0 && slip2 == 0) fail($sformatf("%s saw no track-2 slip", tc.name));
     if (tc.want_slip1 != 0 && slip1 == 0) fail($sformatf("%s saw no track-1 slip", tc.name));
@@ -601,6 +761,16 @@ module als_itr_tb;
     end
     if (tc.reset_at < 0 && holds != e_holds)
       fail($sformatf("%s started %0d burst holds, the model %0d", tc.name, holds, e_holds));
+    if (tc.want_starts >= 0 && e_holds != tc.want_starts)
+      fail($sformatf("%s model started %0d burst holds, the rule %0d", tc.name, e_holds, tc.want_starts));
+
+    // held cycles and hold starts, cycle by cycle
+    for (int c = 0; c <= last_checked; c++) begin
+      if (c + HELD_LAT >= 0 && p_held[c+HELD_LAT] != e_held[c])
+        fail($sformatf("%s c=%0d burst hold %0d expected %0d", tc.name, c, p_held[c+HELD_LAT], e_held[c]));
+      if (c + START_LAT >= 0 && p_start[c+START_LAT] != e_start[c])
+        fail($sformatf("%s c=%0d hold start %0d expected %0d", tc.name, c, p_start[c+START_LAT], e_start[c]));
+    end
     if (tc.want_fhold != 0 && fholds == 0)
       fail($sformatf("%s applied no acquisition error with the frequency hold", tc.name));
     if (tc.gear[28] == 1'b0 && fholds != 0)
@@ -661,6 +831,14 @@ module als_itr_tb;
     tc.alone = 0;
     tc.gear = GEAR_RESET;
     tc.want_fhold = 0;
+    tc.script = SCRIPT_RETRIGGER;
+    tc.write_after = -1;
+    tc.write_gear = GEAR_RESET;
+    tc.write_burst = BURST_RESET;
+    tc.want_starts = -1;
+    tc.write_on = 0;
+    tc.write_acq_len = -1;
+    tc.pre_before_end = 0;
     return tc;
   endfunction
 
@@ -710,6 +888,22 @@ module als_itr_tb;
     return tc;
   endfunction
 
+  // open-loop scripted tracking errors, no acquisition, three reads
+  function automatic case_t script_case(string name, int seed, script_e script, int unsigned burst);
+    case_t tc = base_case(name, seed);
+    tc.ted = TED_SCRIPT;
+    tc.script = script;
+    tc.burst = burst;
+    tc.acq_len = 0;
+    tc.read_min = 600;
+    tc.read_max = 600;
+    tc.gap_min = 40;
+    tc.gap_max = 40;
+    tc.cycles = 1950;
+    tc.want_hold = 1;
+    return tc;
+  endfunction
+
   // every case runs once per round with its own seed; a case marked alone runs only when named
   function automatic bit selected(case_t tc, string only);
     return only == tc.name || (only == "" && tc.alone == 0);
@@ -722,6 +916,7 @@ module als_itr_tb;
     int seed;
 
     total_errors = 0;
+    p_index = -1;
     burst_start_holds = 0;
     burst_cuts = 0;
     if (!$value$plusargs("case=%s", only)) only = "";
@@ -969,6 +1164,145 @@ module als_itr_tb;
             (32'(round * 23 % 64) << 24);
       tc.want_hold = 1;
       tc.want_lock = 1;
+      if (selected(tc, only)) run_case(tc);
+
+      // Scripted tracking errors on three reads of 600 cycles. A trigger in the cycle after a hold's last
+      // cycle extends the hold, and the count of holds is worked out from the rule by hand.
+      tc = script_case("burst_retrigger", seed + 23, SCRIPT_RETRIGGER, 32'h0902_01E1);
+      tc.want_starts = 3;
+      if (selected(tc, only)) run_case(tc);
+
+      tc = script_case("burst_len_zero", seed + 24, SCRIPT_LONG, 32'h0200_01E1);
+      tc.want_starts = 9;
+      if (selected(tc, only)) run_case(tc);
+
+      tc = script_case("burst_after_end", seed + 25, SCRIPT_AFTER_END, 32'h090A_0431);
+      tc.want_starts = 9;
+      if (selected(tc, only)) run_case(tc);
+
+      tc = script_case("burst_cut_at_thr", seed + 28, SCRIPT_CUT_AT_THR, 32'h0902_01E1);
+      tc.want_starts = 3;
+      if (selected(tc, only)) run_case(tc);
+
+      tc = script_case("burst_cut_at_thr_short", seed + 29, SCRIPT_CUT_AT_THR_SHORT, 32'h01FF_01E1);
+      tc.want_starts = 3;
+      if (selected(tc, only)) run_case(tc);
+
+      // LEN 0 above the threshold for 300 cycles, one-cycle holds at MAX 0, cut at m + 255 at MAX 64
+      tc = script_case("burst_len_zero_max_zero", seed + 30, SCRIPT_HIGH, 32'h0000_01E1);
+      tc.want_starts = 3;
+      if (selected(tc, only)) run_case(tc);
+
+      tc = script_case("burst_len_zero_max_64", seed + 31, SCRIPT_HIGH, 32'h4000_01E1);
+      tc.want_starts = 3;
+      if (selected(tc, only)) run_case(tc);
+
+      // the bar after a cut at LEN 2, MAX 9, with B above throughout or at 16 THR for one cycle
+      tc = script_case("burst_bar_high", seed + 32, SCRIPT_CUT_AT_THR, 32'h0902_01E1);
+      tc.script = SCRIPT_HIGH;
+      tc.want_starts = 3;
+      if (selected(tc, only)) run_case(tc);
+
+      tc = script_case("burst_bar_dip_50", seed + 33, SCRIPT_HIGH_DIP_50, 32'h0902_01E1);
+      tc.want_starts = 6;
+      if (selected(tc, only)) run_case(tc);
+
+      tc = script_case("burst_bar_dip_36", seed + 34, SCRIPT_HIGH_DIP_36, 32'h0902_01E1);
+      tc.want_starts = 6;
+      if (selected(tc, only)) run_case(tc);
+
+      // no hold: one error of 150 that leaves B below 16 THR at THR 56, and B above it with EN 0
+      tc = script_case("burst_single_error", seed + 35, SCRIPT_SINGLE, BURST_RESET);
+      tc.want_starts = 0;
+      tc.want_hold = 0;
+      if (selected(tc, only)) run_case(tc);
+
+      tc = script_case("burst_off", seed + 36, SCRIPT_HIGH, 32'h4010_01E0);
+      tc.want_starts = 0;
+      tc.want_hold = 0;
+      if (selected(tc, only)) run_case(tc);
+
+      // a trigger in m + LEN extends the hold
+      tc = script_case("burst_at_len", seed + 37, SCRIPT_AT_LEN, 32'h0902_01E1);
+      tc.want_starts = 3;
+      if (selected(tc, only)) run_case(tc);
+
+      // LEN 0 with B above in every second cycle, 50 one-cycle holds per read
+      tc = script_case("burst_alternate", seed + 38, SCRIPT_ALTERNATE, 32'h0900_01E1);
+      tc.want_starts = 150;
+      if (selected(tc, only)) run_case(tc);
+
+      // LEN 16 with triggers 18 cycles apart, ten holds per read and no cut
+      tc = script_case("burst_apart_18", seed + 39, SCRIPT_APART_18, 32'h0910_01E1);
+      tc.want_starts = 30;
+      if (selected(tc, only)) run_case(tc);
+
+      // the read gate falls in a hold at LEN 2, and the next read starts from a clear hold
+      tc = script_case("burst_read_end", seed + 40, SCRIPT_READ_END, 32'h4002_01E1);
+      tc.want_starts = 3;
+      if (selected(tc, only)) run_case(tc);
+
+      // MAX lowered from 64 to 1 in the first read, 100 cycles into a hold, which is cut in its next cycle
+      tc = script_case("burst_write_in_hold", seed + 41, SCRIPT_HIGH, 32'h4000_01E1);
+      tc.write_on = 1;
+      tc.write_after = -284;
+      tc.write_gear = tc.gear;
+      tc.write_burst = 32'h0100_01E1;
+      tc.want_starts = 3;
+      if (selected(tc, only)) run_case(tc);
+
+      // GEAR_LEN lowered between reads below the gear count that the read before left
+      tc = base_case("gear_len_write", seed + 26);
+      tc.ted = TED_RANDOM;
+      tc.ted_span = 30;
+      tc.acq_len = 75;
+      tc.acq_kp = 7;
+      tc.acq_ki = 1;
+      tc.read_min = 2000;
+      tc.read_max = 2000;
+      tc.gap_min = 1000;
+      tc.gap_max = 1000;
+      tc.gear = 32'h112C_0005;
+      tc.write_on = 1;
+      tc.write_after = 900;
+      tc.write_gear = 32'h1000_0005 | (32'(150 + round) << 16);
+      tc.write_burst = tc.burst;
+      if (selected(tc, only)) run_case(tc);
+
+      // ACQ_LEN lowered between reads while the interval of a framing start late in the read counts on
+      tc = closed_case("acq_len_write", seed + 42, 1.0e-3, 1023);
+      tc.read_min = 2000;
+      tc.read_max = 2000;
+      tc.gap_min = 1000;
+      tc.gap_max = 1000;
+      tc.pre_before_end = 100;
+      tc.write_on = 1;
+      tc.write_after = 900;
+      tc.write_gear = tc.gear;
+      tc.write_burst = tc.burst;
+      tc.write_acq_len = 100;
+      if (selected(tc, only)) run_case(tc);
+
+      // a read that ends in a burst hold, then LEN and MAX lowered between reads
+      tc = base_case("burst_max_write", seed + 27);
+      tc.ted = TED_CLOSED;
+      tc.ted_span = 256;
+      tc.offset = 5.0e-4;
+      tc.acq_len = 75;
+      tc.acq_kp = 6;
+      tc.acq_ki = 0;
+      tc.read_min = 2000;
+      tc.read_max = 2000;
+      tc.gap_min = 1000;
+      tc.gap_max = 1000;
+      tc.burst = 32'hFFC8_01E1;
+      tc.burst_span = 600;
+      tc.burst_end = 250;
+      tc.write_on = 1;
+      tc.write_after = 900;
+      tc.write_gear = tc.gear;
+      tc.write_burst = 32'h0102_01E1;
+      tc.want_hold = 1;
       if (selected(tc, only)) run_case(tc);
 
       // reset in the middle of a read, then a fresh unit
