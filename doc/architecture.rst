@@ -667,9 +667,9 @@ The detector keeps a decaying sum ``B`` of the tracking errors' magnitudes. In e
 so ``B`` is about 16 times the mean ``|et|`` of the last few tens of errors, and ``|et|`` of -1024 counts
 as 1024. ``B`` stays at most 16,384.
 
-The hold counts the cycles of a read, which are the intake cycles from its first one to the last one
-before the read gate falls, whether a tracking error falls due in them or not (an acquisition cycle, for
-example). A trigger in cycle ``m`` holds the cycles ``m`` to ``m + LEN``. A hold is an unbroken run of
+The hold decides on each cycle two cycles before it, while the read gate is high. So the cycles it counts
+run from a read's start to the second cycle after the read gate falls, whether a tracking
+error falls due in them or not (an acquisition cycle, for example). A trigger in cycle ``m`` holds the cycles ``m`` to ``m + LEN``. A hold is an unbroken run of
 held cycles. A trigger starts a hold when the cycle before it is not held, and otherwise extends the
 running hold to ``m + LEN``, so a trigger in the cycle right after a hold's last cycle extends that hold.
 Every tracking error that falls due in a held cycle is dropped: ``P`` is zero, and ``I`` and the gear count
@@ -694,13 +694,11 @@ seeds).
 
 Acquisition errors and the kick are never held. A burst over a preamble is therefore followed by the
 acquisition error, and it can leave the loop a whole bit off until the next preamble. The tracking errors
-of a read's last 16 intake cycles fall due in the 16 cycles after the read gate falls. The hold decides on
-an error two cycles before the cycle that applies it, so the errors due in the first two of those cycles
-are still decided on while the gate is high. They update ``B``, can be held and can start a hold, which
-HOLDCNT counts, and an error of the two that is not held changes only loop state that the next read start
-clears. The errors due in the later 14 cycles are neither applied nor held and leave ``B`` as it is.
-A hold that runs when the gate falls keeps its state, holds nothing after those two cycles and is ended by
-the next read start. Reset and a read start clear ``B``, end a hold and lift the bar.
+of a read's last 16 intake cycles fall due in the 16 cycles after the read gate falls. The errors due in
+the first two of those cycles update ``B``, can be held and can start a hold, which HOLDCNT counts, and one
+that is not held changes only loop state that the next read start clears. The errors due in the later 14
+cycles are neither applied nor held and leave ``B`` as it is. A hold that runs when the gate falls keeps its
+state, holds nothing after those two cycles and is ended by the next read start. Reset and a read start clear ``B``, end a hold and lift the bar.
 
 The loop sees a tracking error only in the cycle that applies it, 16 cycles after its intake cycle. The
 hold therefore drops the error that raises ``B`` above the threshold and every later one. The errors of the

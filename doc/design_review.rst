@@ -700,8 +700,8 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - A hold is an unbroken run of held cycles. A trigger right after a hold's last cycle extends it, the
        cut comes ``4 MAX - 1`` cycles after the hold's start (in the start cycle for MAX 0), the cycle
-       after a cut is never held, and only a cut bars. HOLDCNT counts a hold once, one cycle after its
-       start, and counts no extension.
+       after a cut is never held, and only a cut bars. HOLDCNT counts a hold once and counts no
+       extension.
      - ``burst_retrigger``, ``burst_after_end``, ``burst_at_len``, ``burst_len_zero`` and the other
        scripted ``burst_`` cases of ``make test-itr`` (held cycles, HOLDCNT pulses and loop word of every
        cycle against the model, hold count worked out by hand), ``a_burst_bound``, ``a_burst_bar``,
