@@ -688,7 +688,7 @@ held cycles: at LEN 16, triggers 18 cycles apart hold 17 of every 18 cycles with
 The bound is needed because the detector cannot tell a burst from a large phase error. Near half a bit of
 phase error the tracking errors are large and of either sign, so a half-bit step after an acquisition
 interval starts holds as well. With the defaults T2_LOCK still falls 57 to 95 bits after such a step, as
-without the hold, and the phase returns within 0.1 bit 1,161 to 1,481 bits after it, against 653 to 749
+without the hold, and the phase returns within 0.1 bit 1,291 to 1,497 bits after it, against 653 to 749
 bits without the hold (``make loop-burst``, the reads of ``lock_loss_pos`` and ``lock_loss_neg`` on four
 seeds).
 

@@ -98,7 +98,7 @@ bits with the written ones.
 | reacquisition | three full sectors at zero noise, track 2 delayed by half a bit from bit 16 of the third preamble: the third sector within 0.1 bit of the true phase from preamble bit 77 at +5x10^-4 and at -5x10^-4, 0 bit errors | `make test-top` (`reacq_pos`, `reacq_neg`) |
 | lock loss | a half-bit track-2 step at bit 300 of the second preamble with default noise: T2_LOCK falls 86 and 85 bits after the step at +5x10^-4 and -5x10^-4, LOCKLOSS set at the next mark | `make test-top` (`lock_loss_pos`, `lock_loss_neg`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
-| reader-noise bursts at the track-2 wrap | zero noise at +5x10^-4 with reader noise of sigma 40 (`wrap_noise_burst`) and sigma 10 (`wrap_noise_burst_low`) on 320 samples while track 2's phase crosses the wrap: one and three burst holds, no extra slip, every bit outside the spared span right, every beat on time; in the model, no hold on the 24 three-sector lock reads and the three reads of `make ber` (largest decaying sum 797 against the threshold of 896) and no slip change on ten seeds of each burst | `make test-top` (`wrap_noise_burst`, `wrap_noise_burst_low`), `make loop-burst` |
+| reader-noise bursts at the track-2 wrap | zero noise at +5x10^-4 with reader noise of sigma 40 (`wrap_noise_burst`) and sigma 10 (`wrap_noise_burst_low`) on 320 samples while track 2's phase crosses the wrap: one and two burst holds, no extra slip, every bit outside the spared span right, every beat on time; in the model, no hold on the 24 three-sector lock reads and the three reads of `make ber` (largest decaying sum 797 against the threshold of 896) and no slip change on ten seeds of each burst | `make test-top` (`wrap_noise_burst`, `wrap_noise_burst_low`), `make loop-burst` |
 | long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: with the runs on track 2 (`long_runs_t2`) every bit of both tracks is right in both passes and every port LLR has the sign of its pass-2 LLR; with the 1010 on track 2 (`long_runs_t1`) pass 1 decides 0 and 512 track-2 bits of the two sectors wrong and pass 2 158 and 1,656, where the twin on the true phase gets 0 and 0 in pass 1 (known issues) | `make test-top` (`long_runs_t1`, `long_runs_t2`), `make twin-alltrans` |
 | loop integrator, the `make lock` seeds in three-sector reads and the zero-noise reads of `all_transition`, `long_runs_t1` and `long_runs_t2` | error against the offset: first preamble ends RMS 1.26x10^-4, worst 2.16x10^-4; later preamble ends RMS 3.8x10^-6 (64 units of 2^-24 bit per bit), worst 1.13x10^-5, against 6.9x10^-5 RMS before the frequency hold; data field ends RMS 1.8x10^-6, worst 4.5x10^-6; at zero noise the 1010 fields coast on +209 to +221 units (bit 64 of the first field) and +230 and +240 (second field), against the 114 units (6.8x10^-6) that a 1010 field needs | `make loop-freq` (fails on the 1010 fields) |
 | bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`) |
