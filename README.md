@@ -111,7 +111,7 @@ bits with the written ones.
 | detector settings of `make ber` | BM_SHIFT 3 with WARM_PEN 48 and the bank's LLR_SHIFT raised by one: ratios 0.464/0.660, 0.333/0.500, 0.263/0.419 (track 1/track 2), RTL against twin within -2.9% and +5.5%; WARM_PEN 24 and 48 give the same counts at BM_SHIFT 4; on the bank before its last training | `make ber TOP_PLUSARGS=...` (`+bm_shift`, `+warm_pen`) |
 | noise predictor | 19 of 19 own tests, 21 cycles from the window move to the output | `make test-nnp` |
 | detector pass | 13 of 13 own tests (`warm_start` among them, 1010 data that the samples cannot tell from 0101), 186 or 187 cycles from step in to LLR out at full arrival, by the window start rule of the architecture manual | `make test-det` |
-| timing loop | 696,600 intake cycles in 168 case runs with TONE and GEAR drawn per case (FHOLD both ways, ACQ_LEN 4 and 7 among them), bursts of large tracking errors over read ends and starts, scripted burst-hold shapes at LEN 0 to 255 and MAX 0 to 255, and GEAR, BURST and ACQ_LEN written between reads, outputs and the loop word of every read cycle after the first and the held cycles and HOLDCNT pulses of every cycle against the model, 0 mismatches; `acq_max_gain` (every gain at 15 on the ports), `tone_restart` (framing starts near tone blocks) and `lock_rule_tone` alone, 0 mismatches | `make test-itr` |
+| timing loop | 696,600 intake cycles in 168 case runs with TONE and GEAR drawn per case (FHOLD both ways, ACQ_LEN 4 and 7 among them), bursts of large tracking errors over read ends and starts, scripted burst-hold shapes at LEN 0 to 255 and MAX 0 to 64, and GEAR, BURST and ACQ_LEN written between reads, outputs and the loop word of every read cycle after the first and the held cycles and HOLDCNT pulses of every cycle against the model, 0 mismatches; `acq_max_gain` (every gain at 15 on the ports), `tone_restart` (framing starts near tone blocks) and `lock_rule_tone` alone, 0 mismatches | `make test-itr` |
 | reference model self-test | 2,097 checks, 0 failures, among them the slip spacing on free loop words and on a full-scale tone at every gain 15, the gear rule with the frequency hold and the tone estimate against separate implementations, the clamped gain fields, and WARM_PEN 0 against the earlier detector | `make test-model` |
 | formal proofs at reduced sizes | alignment FIFO, step FIFO, output stream, bank ownership, LMS window bank and LMS coefficient bank proved unbounded (abc pdr, k-induction); slip spacing of at least 64 track-1 bits, one slip per cycle, the sample step and the phase range of the NCO proved unbounded (k-induction) for every loop word; LMS updates of both banks and slips exactly 64 bits apart reached (covers, depth 60 and 48); 9 of 9 (`doc/formal.rst`) | `make formal` |
 | coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,460 of 1,485 (98.3%), branches 1,001 of 1,008 (99.3%), against 90%; 72 of 74 cover points hit, the two step-FIFO points (high water, overrun) listed as known misses because only `make test-slip` reaches them | `make coverage` |
