@@ -98,7 +98,7 @@ bits with the written ones.
 | reacquisition | three full sectors at zero noise, track 2 delayed by half a bit from bit 16 of the third preamble: the third sector within 0.1 bit of the true phase from preamble bit 77 at +5x10^-4 and at -5x10^-4, 0 bit errors | `make test-top` (`reacq_pos`, `reacq_neg`) |
 | lock loss | a half-bit track-2 step at bit 300 of the second preamble with default noise: T2_LOCK falls 86 and 85 bits after the step at +5x10^-4 and -5x10^-4, LOCKLOSS set at the next mark | `make test-top` (`lock_loss_pos`, `lock_loss_neg`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
-| reader-noise bursts at the track-2 wrap | zero noise at +5x10^-4 with reader noise of sigma 40 (`wrap_noise_burst`) and sigma 10 (`wrap_noise_burst_low`) on 320 samples while track 2's phase crosses the wrap: one and three burst holds, no extra slip, every bit outside the spared span right, every beat on time; in the model, no hold on the 24 three-sector lock reads and the three reads of `make ber` (largest decaying sum 797 against the threshold of 896) and no slip change on ten seeds of each burst | `make test-top` (`wrap_noise_burst`, `wrap_noise_burst_low`), `make loop-burst` |
+| reader-noise bursts at the track-2 wrap | zero noise at +5x10^-4 with reader noise of sigma 40 (`wrap_noise_burst`) and sigma 10 (`wrap_noise_burst_low`) on 320 samples while track 2's phase crosses the wrap: one and two burst holds, no extra slip, every bit outside the spared span right, every beat on time; in the model, no hold on the 24 three-sector lock reads and the three reads of `make ber` (largest decaying sum 797 against the threshold of 896) and no slip change on ten seeds of each burst | `make test-top` (`wrap_noise_burst`, `wrap_noise_burst_low`), `make loop-burst` |
 | long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: with the runs on track 2 (`long_runs_t2`) every bit of both tracks is right in both passes and every port LLR has the sign of its pass-2 LLR; with the 1010 on track 2 (`long_runs_t1`) pass 1 decides 0 and 512 track-2 bits of the two sectors wrong and pass 2 158 and 1,656, where the twin on the true phase gets 0 and 0 in pass 1 (known issues) | `make test-top` (`long_runs_t1`, `long_runs_t2`), `make twin-alltrans` |
 | loop integrator, the `make lock` seeds in three-sector reads and the zero-noise reads of `all_transition`, `long_runs_t1` and `long_runs_t2` | error against the offset: first preamble ends RMS 1.26x10^-4, worst 2.16x10^-4; later preamble ends RMS 3.8x10^-6 (64 units of 2^-24 bit per bit), worst 1.13x10^-5, against 6.9x10^-5 RMS before the frequency hold; data field ends RMS 1.8x10^-6, worst 4.5x10^-6; at zero noise the 1010 fields coast on +209 to +221 units (bit 64 of the first field) and +230 and +240 (second field), against the 114 units (6.8x10^-6) that a 1010 field needs | `make loop-freq` (fails on the 1010 fields) |
 | bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`) |
@@ -111,7 +111,7 @@ bits with the written ones.
 | detector settings of `make ber` | BM_SHIFT 3 with WARM_PEN 48 and the bank's LLR_SHIFT raised by one: ratios 0.464/0.660, 0.333/0.500, 0.263/0.419 (track 1/track 2), RTL against twin within -2.9% and +5.5%; WARM_PEN 24 and 48 give the same counts at BM_SHIFT 4; on the bank before its last training | `make ber TOP_PLUSARGS=...` (`+bm_shift`, `+warm_pen`) |
 | noise predictor | 19 of 19 own tests, 21 cycles from the window move to the output | `make test-nnp` |
 | detector pass | 13 of 13 own tests (`warm_start` among them, 1010 data that the samples cannot tell from 0101), 186 or 187 cycles from step in to LLR out at full arrival, by the window start rule of the architecture manual | `make test-det` |
-| timing loop | 492,000 intake cycles in 80 cases with TONE and GEAR drawn per case (FHOLD both ways, ACQ_LEN 4 and 7 among them) and bursts of large tracking errors over read ends and starts, outputs and the loop word of every read cycle after the first against the model, 0 mismatches; `acq_max_gain` (every gain at 15 on the ports), `tone_restart` (framing starts near tone blocks) and `lock_rule_tone` alone, 0 mismatches | `make test-itr` |
+| timing loop | 696,600 intake cycles in 168 case runs with TONE and GEAR drawn per case (FHOLD both ways, ACQ_LEN 4 and 7 among them), bursts of large tracking errors over read ends and starts, scripted burst-hold shapes at LEN 0 to 255 and MAX 0 to 64, and GEAR, BURST and ACQ_LEN written between reads, outputs and the loop word of every read cycle after the first and the held cycles and HOLDCNT pulses of every cycle against the model, 0 mismatches; `acq_max_gain` (every gain at 15 on the ports), `tone_restart` (framing starts near tone blocks) and `lock_rule_tone` alone, 0 mismatches | `make test-itr` |
 | reference model self-test | 2,097 checks, 0 failures, among them the slip spacing on free loop words and on a full-scale tone at every gain 15, the gear rule with the frequency hold and the tone estimate against separate implementations, the clamped gain fields, and WARM_PEN 0 against the earlier detector | `make test-model` |
 | formal proofs at reduced sizes | alignment FIFO, step FIFO, output stream, bank ownership, LMS window bank and LMS coefficient bank proved unbounded (abc pdr, k-induction); slip spacing of at least 64 track-1 bits, one slip per cycle, the sample step and the phase range of the NCO proved unbounded (k-induction) for every loop word; LMS updates of both banks and slips exactly 64 bits apart reached (covers, depth 60 and 48); 9 of 9 (`doc/formal.rst`) | `make formal` |
 | coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,460 of 1,485 (98.3%), branches 1,001 of 1,008 (99.3%), against 90%; 72 of 74 cover points hit, the two step-FIFO points (high water, overrun) listed as known misses because only `make test-slip` reaches them | `make coverage` |
@@ -189,6 +189,11 @@ of a read only.
   default noise, holds start on the large errors near half a bit, and the phase returns within 0.1 bit
   1,161 to 1,481 bits after the step against 653 to 749 without the hold (`make loop-burst`, four seeds).
   T2_LOCK still falls as before, because a held error counts as one outside LOCK_THR.
+- The bound of a burst hold limits each hold, not the share of held cycles, so a pattern of triggers can
+  hold the loop most of the time. At LEN 0 with `B` above the threshold in every second tracking cycle
+  half the errors are dropped for as long as the pattern lasts (`burst_alternate` in `make test-itr`), and
+  at LEN 16 triggers 18 cycles apart hold 17 of every 18 cycles with no cut and no bar (`burst_apart_18`).
+  No fix is planned.
 - Acquisition errors are never held, so a burst over a preamble can take extra track-2 slips before the
   mark and set LOCKLOSS for a sector whose bits all arrive (design review B2, model runs). The planned
   top-level test of that case was not written.
