@@ -7,13 +7,13 @@ N7, and the top-level testbench found N8. The noise predictor, the second pass, 
 the equalizer delay, the clamped loop word and the shorter detector schedule were reviewed in the same way
 before they were merged, which gave V1 to V7. The capture SRAM, the known-data timing rule, the read-gate
 gap and the overrun point were reviewed in the same way, which gave C1 to C10, and the bank ownership proof
-found F1. A later code review gave C11, and later changes to the architecture were reviewed in the same
+found F1. A stalled sink behind a bank drain gave F2. A later code review gave C11, and later changes to the architecture were reviewed in the same
 way, which gave the D rows: D1 and D2 for the known-data count, D3 and D4 for the due rule of the
 output, D5 to D7 for reacquisition and the lock count (K1, K2), and D8 to D10 for the cross-track
 part of the track-2 early decisions (X1), whose lock runs gave X2 and X3, W1 and W2 for the
 warm-ups that start from the early decisions, G1 for the slip guard of the timing loop, I1 to I3
 for the integrator with fraction bits and two tracking gears, T1 to T12 for the preamble tone
-estimate, B1 to B6 for the burst hold and its checkers, L1 to L5 for the ranges of the loop gains, whose sweep found L6,
+estimate, B1 to B6 for the burst hold and its checkers, B7 to B14 for the definition of a hold, L1 to L5 for the ranges of the loop gains, whose sweep found L6,
 H1 to H5 for the frequency hold of an interval on a locked loop, and N1 and N2 for a correction of the
 integrator by the tone kick, which was removed. M1 covers the framing events that one cycle can hold.
 Each row gives the failing case, its
@@ -677,7 +677,7 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        a tracking error leaves the decaying sum at or below the threshold. An error dropped by the hold
        counts as one outside LOCK_THR, so T2_LOCK falls as without the hold. The defaults were checked on
        the ``lock_loss`` reads. A half-bit step still starts holds, because the errors near half a bit
-       are large and of either sign, so the phase returns within 0.1 bit 1,161 to 1,481 bits after the
+       are large and of either sign, so the phase returns within 0.1 bit 1,291 to 1,497 bits after the
        step against 653 to 749 without the hold (``make loop-burst``, four seeds).
      - ``lock_loss_pos``, ``lock_loss_neg``; ``burst_hold`` in ``make test-itr`` (holds cut at ``4 MAX``),
        checker assertion on the longest hold; loss reads of ``make loop-burst``
@@ -737,6 +737,74 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        its hold's start in a read whose MAX is unchanged, and the acquisition mode is checked in read
        cycles.
      - ``gear_len_write``, ``burst_max_write``, ``acq_len_write`` in ``make test-itr``
+   * - B7
+     - LEN 0 and MAX 0 or 64 under a burst with ``B`` above ``16 THR`` in every tracking cycle from ``m``.
+       The hold's last cycle is both its cut cycle and the cycle in which LEN 0 ends it after its last
+       trigger. The first text of the definition said that only a cut bars and that a hold that runs out
+       bars nothing, so it did not decide the bar, and under one reading the trigger in the next cycle
+       extended the hold past its bound.
+     - serious
+     - A hold still held in cycle ``s + 4 MAX - 1`` (cycle ``s`` for MAX 0) is cut there, also where its
+       last trigger and LEN would end it in that cycle. Only a hold that runs out before its cut cycle bars
+       nothing.
+     - ``burst_len_zero`` and the MAX 0 and MAX 64 cases of ``make test-itr``; ``a_burst_bound``
+   * - B8
+     - LEN 2, MAX 9 with ``B`` above ``16 THR`` in ``m`` to ``m + 34``, at or below it in the cut cycle
+       ``m + 35`` and above it from ``m + 36`` (and MAX 1, LEN 255 with the dip in the cut cycle ``m + 3``).
+       The text did not say whether the cut cycle lifts the bar. If it did, the trigger in ``m + 36``
+       extended the cut hold past its bound.
+     - serious
+     - Only a tracking cycle later than the cut cycle lifts the bar, so the cycle after a cut is never held
+       and a cut hold is never extended.
+     - cut-cycle cases at LEN 2, MAX 9 and LEN 255, MAX 1 in ``make test-itr``; ``a_burst_bar``
+   * - B9
+     - A hold running when the read gate falls in cycle ``g``. The tracking errors of the read's last
+       intake cycles fall due in ``g`` to ``g + 15``, and "counted in intake cycles of the read" gave them
+       no rule, so the errors applied at the read's end and the hold's end were open.
+     - serious
+     - The manual names the cycles in which the hold decides, from a read's first cycle to the second cycle
+       after the gate falls, and states that the next read start ends a running hold.
+     - gate-fall case of the scripted ``burst_`` cases in ``make test-itr`` (loop word and holds of every
+       cycle against the model)
+   * - B10
+     - A hold starts in ``s`` and a write clears HOLDCNT a few cycles later. "Counts each hold once, in the
+       cycle that starts it" and "within eight cycles" allowed a design in which the clear removed the
+       count and one in which it kept it.
+     - serious
+     - The interface manual gives the one cycle in which HOLDCNT counts a hold and states that a clear in
+       that same cycle keeps the count.
+     - planned: a clear of HOLDCNT written in each cycle around a hold's start, against the model
+   * - B11
+     - MAX 0, LEN 16 and one trigger in ``m``. The architecture manual holds cycle ``m``, drops its error,
+       sets the bar and counts one hold, while the register text gave MAX as a bound of zero cycles.
+     - serious
+     - The interface manual gives MAX 0 as a bound of one cycle.
+     - MAX 0 case of ``make test-itr``
+   * - B12
+     - THR 56, ``B(m)`` 200 and ``|et(m)|`` 150 give ``B(m + 1)`` of 338, below 896, so no trigger, while
+       the register text described LEN as the cycles held after the last error above THR. EN had a reset
+       value but no bit.
+     - serious
+     - LEN is the number of cycles held after the last tracking cycle whose ``B`` exceeds ``16 THR``, and
+       EN has its bit in the register text.
+     - single-error and EN 0 cases of ``make test-itr`` (no hold)
+   * - B13
+     - BURST written during a running hold, MAX from 64 to 1, had no stated outcome.
+     - serious
+     - The manuals state that the fields are used as they stand in each cycle, so a lower MAX cuts a hold
+       already past the new bound.
+     - MAX-lowered case of ``make test-itr``
+   * - B14
+     - Cases the definition decides, worked through by the review: a trigger in ``m + LEN + 1`` (one
+       hold, cut in ``m + 35`` at MAX 9), a trigger in ``m + LEN`` (an extension, not counted), LEN 0 with
+       ``B`` alternating (one-cycle holds, HOLDCNT up by one every two tracking cycles, no cut), LEN 16 with
+       triggers 18 cycles apart (17 of 18 cycles held, no cut, no bar), holds over an acquisition interval
+       at LEN 255 and 16, and the bar after a cut with ``B`` high throughout or with one dip.
+     - none
+     - None needed. The bound limits each hold and not the share of held cycles, which the README lists
+       as a known issue.
+     - scripted ``burst_`` cases of ``make test-itr``; holds over an acquisition interval only at random
+       in ``burst_hold``
    * - L1
      - Upper limits alone cannot keep the loop stable, because a proportional gain that is too small for
        its integral gain fails as well. With every other field at reset, TRK_KP 0, 3 and 6 gave 35, 33 and

@@ -187,7 +187,7 @@ of a read only.
   and 655 with a bank fitted at that pw50.
 - The burst hold cannot tell a burst from a real phase step. After a half-bit step in a preamble with
   default noise, holds start on the large errors near half a bit, and the phase returns within 0.1 bit
-  1,161 to 1,481 bits after the step against 653 to 749 without the hold (`make loop-burst`, four seeds).
+  1,291 to 1,497 bits after the step against 653 to 749 without the hold (`make loop-burst`, four seeds).
   T2_LOCK still falls as before, because a held error counts as one outside LOCK_THR.
 - The bound of a burst hold limits each hold, not the share of held cycles, so a pattern of triggers can
   hold the loop most of the time. At LEN 0 with `B` above the threshold in every second tracking cycle
