@@ -380,8 +380,8 @@ static void *model_read(struct media_read *rd, const char *bank_path, const char
 }
 
 /* per step of pass 1: type, first, last real, bank, y1, y2, llr1, llr2, the expected values times 32 of the
-   written bits and whether each is known */
-#define DUMP_FIELDS 12
+   written bits, whether each is known, and the written bits (-1 where not known) */
+#define DUMP_FIELDS 14
 
 static int rec_sample(unsigned lo, unsigned hi, int which) {
   int v = which == 1 ? (int)(((lo >> 31) | (hi << 1)) & 255u) : (int)((hi >> 7) & 255u);
@@ -425,6 +425,7 @@ static long dump_read(FILE *out, struct media_read *rd, void *m, long *mismatche
     rec[5] = rec_sample(ulo, uhi, 2);
     rec[6] = llr1;
     rec[7] = llr2;
+    rec[12] = rec[13] = -1;
     if (type != ALS_ST_PAD && cur[0] >= 2 && cur[1] >= 2) {
       void *c = rd->chan;
       int state = als_chan_bit(c, 1, (int)cur[0]) << 3 | als_chan_bit(c, 1, (int)cur[0] - 1) << 2 |
@@ -439,6 +440,8 @@ static long dump_read(FILE *out, struct media_read *rd, void *m, long *mismatche
       rec[9] = e2;
       rec[10] = adv[0];
       rec[11] = adv[1];
+      if (adv[0]) rec[12] = a;
+      if (adv[1]) rec[13] = b;
     }
     cur[0] = next[0];
     cur[1] = next[1];
@@ -447,6 +450,8 @@ static long dump_read(FILE *out, struct media_read *rd, void *m, long *mismatche
   }
   return steps;
 }
+
+static void runs_read_open(struct media_read *rd, int seed, int runs_track, double offset);
 
 static int run_dump(int argc, char **argv) {
   static const double snrs[3] = {26, 28, 30};
@@ -458,20 +463,39 @@ static int run_dump(int argc, char **argv) {
     fprintf(stderr, "cannot write %s\n", argv[1]);
     return 2;
   }
-  for (a = 2; a < argc; a++)
-    for (i = 0; i < 3; i++) {
+  for (a = 2; a < argc; a++) {
+    int seed = 0, runs_track = 0, fields;
+    double offset = 0;
+    fields = sscanf(argv[a], "%d:%d:%lf", &seed, &runs_track, &offset);
+    for (i = 0; i < (fields == 1 ? 3 : 1); i++) {
       struct media_read rd;
       long mismatches = 0, steps;
       void *m;
-      media_read_open(&rd, atoi(argv[a]), snrs[i], 2);
-      m = model_read(&rd, argv[0], NULL, MEDIA_FRAME);
+
+      /* seed alone: random data at each snr; seed:runs-track:offset: the zero-noise read of twin-alltrans
+         from the seed's own track-2 phase */
+      if (fields == 1) {
+        media_read_open(&rd, seed, snrs[i], 2);
+      } else if (fields == 3 && runs_track >= 0 && runs_track <= 2) {
+        runs_read_open(&rd, seed, runs_track, offset);
+        als_chan_set(rd.chan, "t2_phase", phase_of(seed));
+      } else {
+        return 2;
+      }
+      m = model_read(&rd, argv[0], NULL, fields == 1 ? MEDIA_FRAME : 0);
       steps = dump_read(out, &rd, m, &mismatches);
-      printf("seed %s snr %.0f: %ld steps, %ld data-flag mismatches\n", argv[a], snrs[i], steps, mismatches);
+      if (fields == 1)
+        printf("seed %d snr %.0f: %ld steps, %ld data-flag mismatches\n", seed, snrs[i], steps, mismatches);
+      else
+        printf("read %s: %ld steps, %ld data-flag mismatches\n", argv[a], steps, mismatches);
       fflush(stdout);
       als_mdl_free(m);
       als_chan_free(rd.chan);
-      if (mismatches) return 1;
+
+      /* a 1010 track can lose its bit in pass 1, which the trainer finds from the decisions */
+      if (mismatches && fields == 1) return 1;
     }
+  }
   fclose(out);
   return 0;
 }
@@ -1557,7 +1581,7 @@ int main(int argc, char **argv) {
   als_twin_default(&cfg);
   if (argc < 3) {
     fprintf(stderr, "usage: run_twin [-w warm-pen] loop bank-file | run_twin ber bank-file noiseless|snr-db ... |\n"
-                    "       run_twin dump bank-file out-file seed ... |\n"
+                    "       run_twin dump bank-file out-file seed|seed:runs-track:offset ... |\n"
                     "       run_twin media-ber bank-file nn-file sectors seed:snr-db ... |\n"
                     "       run_twin media-ber-model nn-bank-file bank-file nn-file sectors seed:snr-db ... |\n"
                     "       run_twin alltrans bank-file nn-bank-file nn-file seed:runs-track[:offset] ... |\n"

@@ -16,10 +16,19 @@ TRAIN_SEEDS = [1001, 1002, 1003, 1004, 1005]
 VALID_SEEDS = [1006]
 NUMPY_SEED = 7
 
+# two sectors of 1010 on both tracks or of long runs on one track against 1010 on the other, as in
+# twin-alltrans, at zero noise from each seed's own track-2 phase at +2e-4
+PATTERN_TRAIN = ["%d:%d:2e-4" % (seed, track) for seed in (1011, 1012) for track in (0, 1, 2)]
+PATTERN_VALID = ["1016:%d:2e-4" % track for track in (0, 1, 2)]
+
+# pass-1 decisions wrong on this many bits of a track in a row mean that the loop has lost the bit or that
+# a window has inverted a 1010 run, so the written bits do not give the noise there
+LOST_RUN = 16
+
 # hidden weights stay below 2, so that HID_SHIFT 8 keeps them in 8 bits
 HIDDEN_LIMIT = 1.95
 
-FIELDS = 12
+FIELDS = 14
 HIDDEN = 8
 LAYERS = 4
 WEIGHTS = 368
@@ -30,12 +39,25 @@ BIASES = 34
 OWN_INPUTS = (2, 7, 12, 17)
 
 
-def dump(build, seeds, path):
+def dump(build, reads, path):
     run_twin = os.path.join(build, "chan", "run_twin")
     subprocess.check_call(["make", "-s", "BUILD=" + os.path.relpath(build, ROOT), run_twin], cwd=ROOT)
     subprocess.check_call([run_twin, "dump", os.path.join(CASES, "bank_default.txt"), path]
-                          + [str(s) for s in seeds], cwd=ROOT)
+                          + [str(r) for r in reads], cwd=ROOT)
     return np.fromfile(path, dtype=np.int32).reshape(-1, FIELDS)
+
+
+def lost(steps):
+    """Steps within two places of LOST_RUN or more wrong pass-1 decisions in a row on a track."""
+    out = np.zeros(len(steps), dtype=bool)
+    for track in range(2):
+        index = np.where(steps[:, 12 + track] >= 0)[0]
+        wrong = (steps[index, 6 + track] > 0) != (steps[index, 12 + track] == 1)
+        edges = np.diff(np.concatenate([[0], wrong.astype(np.int8), [0]]))
+        for start, stop in zip(np.where(edges == 1)[0], np.where(edges == -1)[0]):
+            if stop - start >= LOST_RUN:
+                out[max(index[start] - 2, 0):index[stop - 1] + 3] = True
+    return out
 
 
 def sat(x, bits):
@@ -67,7 +89,7 @@ def inputs(steps, llr_shift):
 
 def targets(steps):
     noise = np.stack([steps[:, 4] - steps[:, 8] / 32.0, steps[:, 5] - steps[:, 9] / 32.0], axis=1)
-    mask = steps[:, 10:12].astype(float)
+    mask = steps[:, 10:12].astype(float) * ~lost(steps)[:, None]
     return noise * mask, mask
 
 
@@ -260,16 +282,22 @@ def main():
     os.makedirs(os.path.join(build, "nnp"), exist_ok=True)
     command = "make train-nnp (dv/scripts/train_nnp.py)"
 
-    train_steps = dump(build, TRAIN_SEEDS, os.path.join(build, "nnp", "train.bin"))
+    media_steps = dump(build, TRAIN_SEEDS, os.path.join(build, "nnp", "train.bin"))
+    pattern_steps = dump(build, PATTERN_TRAIN, os.path.join(build, "nnp", "pattern.bin"))
     valid_steps = dump(build, VALID_SEEDS, os.path.join(build, "nnp", "valid.bin"))
+    pattern_valid = dump(build, PATTERN_VALID, os.path.join(build, "nnp", "pattern_valid.bin"))
+    print("pattern steps left out as lost: %d of %d (training), %d of %d (validation)" % (
+        lost(pattern_steps).sum(), len(pattern_steps), lost(pattern_valid).sum(), len(pattern_valid)))
 
-    # the LLR shift maps the 99th percentile of |L| to about the 8-bit limit
-    llr = np.abs(train_steps[:, 6:8][train_steps[:, 10:12] == 1])
+    # the LLR shift maps the 99th percentile of |L| on the media-noise reads to about the 8-bit limit
+    llr = np.abs(media_steps[:, 6:8][media_steps[:, 10:12] == 1])
     llr_shift = int(np.clip(np.ceil(np.log2(np.percentile(llr, 99) / 127.0)), 0, 15))
 
-    x, xv = inputs(train_steps, llr_shift), inputs(valid_steps, llr_shift)
+    train_steps = np.concatenate([media_steps, pattern_steps])
+    x, xv, xp = inputs(train_steps, llr_shift), inputs(valid_steps, llr_shift), inputs(pattern_valid, llr_shift)
     y, mask = targets(train_steps)
     yv, maskv = targets(valid_steps)
+    yp, maskp = targets(pattern_valid)
     keep = mask.any(1)
     x, y, mask = x[keep], y[keep], mask[keep]
     scale = 1 / 64.0
@@ -281,18 +309,21 @@ def main():
     nat = natural(params, scale)
     layers, shifts = quantize(nat, llr_shift)
 
-    _, float_v = forward(nat, xv.astype(float), 1.0)
-    print("noise rms on validation seeds: %.3f %.3f" % tuple(residual(0 * yv, yv, maskv)))
-    print("after the float predictor:     %.3f %.3f" % tuple(residual(float_v, yv, maskv)))
-    print("after rounding the weights:    %.3f %.3f" % tuple(residual(quantized_forward(layers, shifts, xv), yv, maskv)))
+    def report(what, estimate, estimate_pattern):
+        print("%-31s %.3f %.3f   %.3f %.3f" % ((what,) + tuple(residual(estimate, yv, maskv))
+                                               + tuple(residual(estimate_pattern, yp, maskp))))
+
+    print("noise rms per track on the validation reads, media noise and zero-noise patterns")
+    report("noise:", 0 * yv, 0 * yp)
+    report("after the float predictor:", forward(nat, xv.astype(float), 1.0)[1], forward(nat, xp.astype(float), 1.0)[1])
+    report("after rounding the weights:", quantized_forward(layers, shifts, xv), quantized_forward(layers, shifts, xp))
     layers = finetune(layers, shifts, x, y, mask, args.tune_epochs, rng, list(OWN_INPUTS))
-    print("after fine-tuning:             %.3f %.3f" % tuple(residual(quantized_forward(layers, shifts, xv), yv, maskv)))
+    report("after fine-tuning:", quantized_forward(layers, shifts, xv), quantized_forward(layers, shifts, xp))
     print("llr shift %d, shift word %04x" % (llr_shift, shifts))
 
     # the twin takes the tuned bank's own weights rather than the float ones, which drift during tuning
     nat = dequantize(layers, shifts)
-    _, float_v = forward(nat, xv.astype(float), 1.0)
-    print("twin on the tuned weights:     %.3f %.3f" % tuple(residual(float_v, yv, maskv)))
+    report("twin on the tuned weights:", forward(nat, xv.astype(float), 1.0)[1], forward(nat, xp.astype(float), 1.0)[1])
 
     write_bank(os.path.join(CASES, "nnp_bank.txt"), layers, shifts, command)
     write_float(os.path.join(CASES, "nnp_float.txt"), nat, llr_shift, command)
