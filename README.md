@@ -99,16 +99,16 @@ bits with the written ones.
 | lock loss | a half-bit track-2 step at bit 300 of the second preamble with default noise: T2_LOCK falls 86 and 85 bits after the step at +5x10^-4 and -5x10^-4, LOCKLOSS set at the next mark | `make test-top` (`lock_loss_pos`, `lock_loss_neg`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
 | reader-noise bursts at the track-2 wrap | zero noise at +5x10^-4 with reader noise of sigma 40 (`wrap_noise_burst`) and sigma 10 (`wrap_noise_burst_low`) on 320 samples while track 2's phase crosses the wrap: one and three burst holds, no extra slip, every bit outside the spared span right, every beat on time; in the model, no hold on the 24 three-sector lock reads and the three reads of `make ber` (largest decaying sum 797 against the threshold of 896) and no slip change on ten seeds of each burst | `make test-top` (`wrap_noise_burst`, `wrap_noise_burst_low`), `make loop-burst` |
-| long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: with the runs on track 2 (`long_runs_t2`) every bit of both tracks is right in both passes and every port LLR has the sign of its pass-2 LLR; with the 1010 on track 2 (`long_runs_t1`) pass 1 decides 0 and 512 track-2 bits of the two sectors wrong and pass 2 158 and 1,656, where the twin on the true phase gets 0 and 0 in pass 1 (known issues) | `make test-top` (`long_runs_t1`, `long_runs_t2`), `make twin-alltrans` |
+| long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: with the runs on track 2 (`long_runs_t2`) every bit of both tracks is right in both passes and every port LLR has the sign of its pass-2 LLR; with the 1010 on track 2 (`long_runs_t1`) pass 1 decides 0 and 512 track-2 bits of the two sectors wrong and pass 2 0 and 616, where the twin on the true phase gets every bit right in both passes (known issues) | `make test-top` (`long_runs_t1`, `long_runs_t2`), `make twin-alltrans` |
 | loop integrator, the `make lock` seeds in three-sector reads and the zero-noise reads of `all_transition`, `long_runs_t1` and `long_runs_t2` | error against the offset: first preamble ends RMS 1.26x10^-4, worst 2.16x10^-4; later preamble ends RMS 3.8x10^-6 (64 units of 2^-24 bit per bit), worst 1.13x10^-5, against 6.9x10^-5 RMS before the frequency hold; data field ends RMS 1.8x10^-6, worst 4.5x10^-6; at zero noise the 1010 fields coast on +209 to +221 units (bit 64 of the first field) and +230 and +240 (second field), against the 114 units (6.8x10^-6) that a 1010 field needs | `make loop-freq` (fails on the 1010 fields) |
 | bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`) |
 | capture SRAM | 4,096 steps with slip steps captured at +5x10^-4 and read back against the model, CAPPOS against the model, and with WARM_PEN 0 pass 1 repeated from the records and CAPPOS equal to the model's pass-1 LLRs on 3,968 steps; on 1010 data windows moved by 32 steps change 3,228 of them; a capture armed in mid-sector and carried over a short read; at the csr level every word of 12 captures on plain arrays and on the macro models | `make test-top` (`capture_slip`, `capture_rearm`, `capture_1010`), `make test-csr` |
 | sticky bits, counters and APB errors | every STICKY bit set by its event and cleared alone by W1C, counters saturating at 65,535 and cleared alone, every PSLVERR case | `make test-top` (`regs`, `sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`) |
 | reset | reset in mid-sector, outputs low through the reset and its synchronizer, a write held through the reset has no effect, the first access after the release completes, the next sector bit-exact | `make test-top` (`reset_sector`, `reset_traffic`) |
 | known data | underruns on either track, a missed sync mark, a read aborted 8 bits before a sector's end and the sector retried with every known bit valid and right, a sector counted while a missed sector's first beat is still to come, and the count cleared at a read's end | `make test-top` (`kd_underrun`, `kd_underrun_t1`, `lms_kd_miss`, `kd_retry`, `kd_miss_pending`, `kd_count_reset`) |
-| noise cancellation, pass-2 over pass-1 errors | track 1: 579/1,357 (0.427), 304/1,021 (0.298), 232/897 (0.259); track 2: 1,187/1,768 (0.671), 715/1,408 (0.508), 479/1,237 (0.387) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
-| fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 579/581 (-0.3%), 304/323 (-5.9%), 232/223 (+4.0%); track 2: 1,187/1,183 (+0.3%), 715/736 (-2.9%), 479/495 (-3.2%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` |
-| detector settings of `make ber` | BM_SHIFT 3 with WARM_PEN 48 and the bank's LLR_SHIFT raised by one: ratios 0.464/0.660, 0.333/0.500, 0.263/0.419 (track 1/track 2), RTL against twin within -2.9% and +5.5%; WARM_PEN 24 and 48 give the same counts at BM_SHIFT 4; on the bank before its last training | `make ber TOP_PLUSARGS=...` (`+bm_shift`, `+warm_pen`) |
+| noise cancellation, pass-2 over pass-1 errors | track 1: 535/1,357 (0.394), 258/1,021 (0.253), 197/897 (0.220); track 2: 1,061/1,768 (0.600), 627/1,408 (0.445), 497/1,237 (0.402) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
+| fixed-point accuracy, RTL pass-2 errors against the twin | track 1: 535/539 (-0.7%), 258/275 (-6.2%), 197/190 (+3.7%); track 2: 1,061/1,113 (-4.7%), 627/625 (+0.3%), 497/503 (-1.2%) at 26, 28, 30 dB, 221,184 bits per track each, against the limit of 10% | `make ber` |
+| detector settings of `make ber` | BM_SHIFT 3 with WARM_PEN 48 and the bank's LLR_SHIFT raised by one: ratios 0.464/0.660, 0.333/0.500, 0.263/0.419 (track 1/track 2), RTL against twin within -2.9% and +5.5%; WARM_PEN 24 and 48 give the same counts at BM_SHIFT 4; on an earlier bank | `make ber TOP_PLUSARGS=...` (`+bm_shift`, `+warm_pen`) |
 | noise predictor | 19 of 19 own tests, 21 cycles from the window move to the output | `make test-nnp` |
 | detector pass | 13 of 13 own tests (`warm_start` among them, 1010 data that the samples cannot tell from 0101), 186 or 187 cycles from step in to LLR out at full arrival, by the window start rule of the architecture manual | `make test-det` |
 | timing loop | 492,000 intake cycles in 80 cases with TONE and GEAR drawn per case (FHOLD both ways, ACQ_LEN 4 and 7 among them) and bursts of large tracking errors over read ends and starts, outputs and the loop word of every read cycle after the first against the model, 0 mismatches; `acq_max_gain` (every gain at 15 on the ports), `tone_restart` (framing starts near tone blocks) and `lock_rule_tone` alone, 0 mismatches | `make test-itr` |
@@ -132,8 +132,18 @@ read to its end. Each read holds a 512-bit preamble, the sync mark and 8,000 dat
 of `lock_later_pos` and `lock_later_neg` are timed from their own preamble's first bit.
 
 The BER tests use the media-noise channel (jitter 0.10, AR 0.5, +2x10^-4) on evaluation seeds 41, 42 and
-43. The perceptron was trained on seeds 1001 to 1005 and its choices were made on seed 1006 (`make
-train-nnp`). The double-precision twin runs the trained bank's own weights with exact tanh and unrounded
+43. The perceptron was trained on seeds 1001 to 1005 and on zero-noise reads of 1010 and long runs on
+seeds 1011 and 1012, each from its own track-2 phase, and its choices were made on seeds 1006 and 1016
+(`make train-nnp`). Its validation figures are below, as RMS noise per track in sample units.
+
+| validation reads | track 1 | track 2 |
+|---|---|---|
+| seed 1006, media noise, noise | 10.561 | 10.963 |
+| seed 1006, media noise, after the bank | 8.991 | 7.658 |
+| seed 1016, 1010 and long runs at zero noise, noise | 1.721 | 5.988 |
+| seed 1016, 1010 and long runs at zero noise, after the bank | 1.123 | 5.415 |
+
+The double-precision twin runs the trained bank's own weights with exact tanh and unrounded
 arithmetic, so the accuracy figure measures the fixed-point datapath and not the quantization of a
 separately trained float network. The twin runs its loop with the default gains and acquires at the start
 of a read only.
@@ -141,22 +151,24 @@ of a read only.
 ## Known issues
 
 - `all_transition` (two sectors of 1010 on both tracks at +2x10^-4, zero noise): pass 1 decides 0 and
-  576 track-2 bits of the two sectors wrong and the port 1,822 and 2,836, in the model as in the RTL. The
-  double-precision twin on the true phase gets 0 and 0 wrong in pass 1 (`make twin-alltrans`) and 8,457
-  and 10,267 in pass 2, where its float perceptron is no reference for this pattern. The first data field
+  576 track-2 bits of the two sectors wrong and the port 128 and 1,092, in the model as in the RTL. The
+  double-precision twin on the true phase gets every bit right in both passes (`make twin-alltrans`). The
+  128 bits of the first sector are two pass-2 windows where the loop is 0.4 bit off the true phase. There
+  each track-2 sample lies 5 units from its expected value, on the side of the inverse pattern, and pass 1
+  gets these bits right on LLRs of 13 to 17 only. The first data field
   of a read coasts on an integrator 221 units (2^-24 bit per bit) off, against the 114 that a 1010 field
   needs, because the fast gear is still following the tracking errors of the preamble's end when the sync
   mark's errors are applied (`make loop-freq`, which fails on these fields). The frequency hold keeps that
   value into the second field, whose phase passes half a bit. A correction of the integrator by the tone
   kick fixed the second field at +2x10^-4 but took phase steps at a preamble for coasts (design review N1,
-  N2) and was removed. The pass-2 noise estimate turns further bits of this pattern in both sectors. Before
+  N2) and was removed. Before
   this design 5,630 bits were wrong in pass 1 and 10,630 at the port, and before the warm-ups from the
   early decisions 33,872 at the port. 1010 reads at other offsets were not run at the top level. In the
   model the first field at -2x10^-4 and plus or minus 5x10^-4 coasts on 699 to 1,241 units and loses bits
   in both fields.
-- `long_runs_t1`: pass 1 decides 0 and 512 track-2 bits of the 1010 read wrong and pass 2 158 and 1,656,
-  for the same reason, where the twin on the true phase gets 0 and 0 in pass 1 (8,761 and 6,618 in pass
-  2). `long_runs_t2` passes.
+- `long_runs_t1`: pass 1 decides 0 and 512 track-2 bits of the 1010 read wrong and pass 2 0 and 616,
+  for the same reason, where the twin on the true phase gets every bit right in both passes.
+  `long_runs_t2` passes.
 - The burst hold cannot tell a burst from a real phase step. After a half-bit step in a preamble with
   default noise, holds start on the large errors near half a bit, and the phase returns within 0.1 bit
   1,161 to 1,481 bits after the step against 653 to 749 without the hold (`make loop-burst`, four seeds).
@@ -171,8 +183,7 @@ of a read only.
   WARM_PEN 0 (`capture_1010` runs so). Holding them would take 41-bit records and twice the capture
   macros.
 - The twin has no preamble tone estimate and no crosstalk-free acquisition error (TONE), and it acquires
-  at the start of a read only. Its float perceptron turns most 1010 track-2 bits wrong in pass 2, so it is
-  no pass-2 reference for that pattern.
+  at the start of a read only.
 - CROSS of TONE (4/16) matches the default test channel. Other heads need it written, and the strong
   crosstalk bank was not run with the tone estimate in the lock tests.
 - The lock count cannot see a reader whose samples stick at a constant, because the tracking error is then
