@@ -134,7 +134,11 @@ of `lock_later_pos` and `lock_later_neg` are timed from their own preamble's fir
 The BER tests use the media-noise channel (jitter 0.10, AR 0.5, +2x10^-4) on evaluation seeds 41, 42 and
 43. The perceptron was trained on seeds 1001 to 1005 and on zero-noise reads of 1010 and long runs on
 seeds 1011 and 1012, each from its own track-2 phase, and its choices were made on seeds 1006 and 1016
-(`make train-nnp`). Its validation figures are below, as RMS noise per track in sample units.
+(`make train-nnp`). The zero-noise training reads carry the patterns of `all_transition`, `long_runs_t1`
+and `long_runs_t2` at other track-2 phases (0.733 and 0.462, against 0.3 in the tests). A first variant
+that also trained on those patterns with media noise was run on `make twin-ber` (seeds 41 to 43) and
+`make twin-alltrans` before it was dropped on its seed-1006 figure, so the evaluation seeds were not kept
+fully unseen for this bank. Its validation figures are below, as RMS noise per track in sample units.
 
 | validation reads | track 1 | track 2 |
 |---|---|---|
