@@ -38,7 +38,12 @@ Testbenches
      - cases inside the testbench; ``acq_max_gain``, ``tone_restart`` and ``lock_rule_tone`` run alone
        (``make test-itr``). ``burst_hold`` tracks with bursts of large errors, also over the end of every
        read, and must start as many holds as the model, with reads started in a running hold and holds cut
-       at ``4 MAX``
+       at ``4 MAX``. The scripted ``burst_`` cases drive set shapes of the decaying sum (a trigger right
+       after a hold's last cycle, LEN 0, MAX 0 and 64, the sum at the threshold in the cut cycle, a gate
+       fall in a hold, MAX lowered in a hold) and compare the held cycles and HOLDCNT pulses of every
+       cycle with the model and with a count worked out from the rule. ``gear_len_write``,
+       ``burst_max_write`` and ``acq_len_write`` lower GEAR_LEN, MAX and ACQ_LEN between reads, which no
+       checker may flag
 
 ``make lock`` runs ``lock_pos`` and ``lock_neg``, one read of 8,000 data bits with the default noise from
 a random phase, ``lock_phase_pos`` and ``lock_phase_neg``, the same read from a set start phase, and
@@ -258,6 +263,13 @@ Top-level tests
        written bit positions. MISSCNT1 and MISSCNT2 must equal the model's and the count that the framing
        rule gives on the written bits, at least one cycle must hold two track-2 misses, and the track-2
        discard count must only rise, to 15 in the RTL and in the model
+   * - ``drain_stall``
+     - a read truncated after 1,900 data bits, the track-1 sink stalled for 2,500 cycles from 300 cycles
+       after the gate falls, SWAP written 700 and 1,100 cycles after the fall and writes to the drained
+       bank every 50 cycles. Both bank states of every STATUS read, PSLVERR and the effect of every write
+       and the cycle in which the second SWAP is applied must equal the model's, the stalled track's
+       drops, held sector end and counters follow the overflow rule, and every track-2 beat equals the
+       model's
 
 The tests with a long read at the read-length limit (``reads_limit``, ``reads_limit_neg``,
 ``reads_limit_std``, ``reads_min_gap`` and the limit tests below) measure the latency of every LLR from
