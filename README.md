@@ -101,9 +101,9 @@ bits with the written ones.
 | reader-noise bursts at the track-2 wrap | zero noise at +5x10^-4 with reader noise of sigma 40 (`wrap_noise_burst`) and sigma 10 (`wrap_noise_burst_low`) on 320 samples while track 2's phase crosses the wrap: one and two burst holds, no extra slip, every bit outside the spared span right, every beat on time; in the model, no hold on the 24 three-sector lock reads and the three reads of `make ber` (largest decaying sum 797 against the threshold of 896) and no slip change on ten seeds of each burst | `make test-top` (`wrap_noise_burst`, `wrap_noise_burst_low`), `make loop-burst` |
 | long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: with the runs on track 2 (`long_runs_t2`) every bit of both tracks is right in both passes and every port LLR has the sign of its pass-2 LLR; with the 1010 on track 2 (`long_runs_t1`) pass 1 decides 0 and 512 track-2 bits of the two sectors wrong and pass 2 0 and 616, where the twin on the true phase gets every bit right in both passes (known issues) | `make test-top` (`long_runs_t1`, `long_runs_t2`), `make twin-alltrans` |
 | loop integrator, the `make lock` seeds in three-sector reads and the zero-noise reads of `all_transition`, `long_runs_t1` and `long_runs_t2` | error against the offset: first preamble ends RMS 1.26x10^-4, worst 2.16x10^-4; later preamble ends RMS 3.8x10^-6 (64 units of 2^-24 bit per bit), worst 1.13x10^-5, against 6.9x10^-5 RMS before the frequency hold; data field ends RMS 1.8x10^-6, worst 4.5x10^-6; at zero noise the 1010 fields coast on +209 to +221 units (bit 64 of the first field) and +230 and +240 (second field), against the 114 units (6.8x10^-6) that a 1010 field needs | `make loop-freq` (fails on the 1010 fields) |
-| bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`) |
+| bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle; with a sink stalled for 2,500 cycles after a read, the drained bank freed once pass 2 is empty, 48 writes to it accepted and a second SWAP applied at once | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`, `drain_stall`) |
 | capture SRAM | 4,096 steps with slip steps captured at +5x10^-4 and read back against the model, CAPPOS against the model, and with WARM_PEN 0 pass 1 repeated from the records and CAPPOS equal to the model's pass-1 LLRs on 3,968 steps; on 1010 data windows moved by 32 steps change 3,228 of them; a capture armed in mid-sector and carried over a short read; at the csr level every word of 12 captures on plain arrays and on the macro models | `make test-top` (`capture_slip`, `capture_rearm`, `capture_1010`), `make test-csr` |
-| sticky bits, counters and APB errors | every STICKY bit set by its event and cleared alone by W1C, counters saturating at 65,535 and cleared alone, every PSLVERR case | `make test-top` (`regs`, `sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`) |
+| sticky bits, counters and APB errors | every STICKY bit set by its event and cleared alone by W1C, counters saturating at 65,535 and cleared alone, every PSLVERR case; MISSCNT1 8,000 and MISSCNT2 8,004 on a read with a miss at every second decision and four cycles of two track-2 misses, equal to the model and to the count from the written bits | `make test-top` (`regs`, `sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`, `sync_miss_slip`) |
 | reset | reset in mid-sector and, in `reset_sector`, again before the next read, outputs low through each reset and its synchronizer; an APB write held through the reset until PREADY, once from after its setup cycle and once from after its first access cycle, completes in intake cycle 1 without PSLVERR and takes effect, and the next access follows with one wait state; the next sector bit-exact | `make test-top` (`reset_sector`, `reset_traffic`) |
 | known data | underruns on either track, a missed sync mark, a read aborted 8 bits before a sector's end and the sector retried with every known bit valid and right, a sector counted while a missed sector's first beat is still to come, and the count cleared at a read's end | `make test-top` (`kd_underrun`, `kd_underrun_t1`, `lms_kd_miss`, `kd_retry`, `kd_miss_pending`, `kd_count_reset`) |
 | noise cancellation, pass-2 over pass-1 errors | track 1: 535/1,357 (0.394), 258/1,021 (0.253), 197/897 (0.220); track 2: 1,061/1,768 (0.600), 627/1,408 (0.445), 497/1,237 (0.402) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
@@ -154,46 +154,38 @@ of a read only.
 
 ## Known issues
 
-- `all_transition` (two sectors of 1010 on both tracks at +2x10^-4, zero noise): pass 1 decides 0 and
-  576 track-2 bits of the two sectors wrong and the port 128 and 1,092, in the model as in the RTL. The
-  double-precision twin on the true phase gets every bit right in both passes (`make twin-alltrans`). The
-  128 bits of the first sector are two pass-2 windows where the loop is 0.4 bit off the true phase. There
-  each track-2 sample lies 5 units from its expected value, on the side of the inverse pattern, and pass 1
-  gets these bits right on LLRs of 13 to 17 only. The first data field
-  of a read coasts on an integrator 221 units (2^-24 bit per bit) off, against the 114 that a 1010 field
-  needs, because the fast gear is still following the tracking errors of the preamble's end when the sync
-  mark's errors are applied (`make loop-freq`, which fails on these fields). The frequency hold keeps that
-  value into the second field, whose phase passes half a bit. A correction of the integrator by the tone
-  kick fixed the second field at +2x10^-4 but took phase steps at a preamble for coasts (design review N1,
-  N2) and was removed. Before
-  this design 5,630 bits were wrong in pass 1 and 10,630 at the port, and before the warm-ups from the
-  early decisions 33,872 at the port. 1010 reads at other offsets were not run at the top level. In the
-  model the first field at -2x10^-4 and plus or minus 5x10^-4 coasts on 699 to 1,241 units and loses bits
-  in both fields. Only these track-2 counts are waived (`t2_1010_wrong=0/576/128/1092`, pass 1 by sector,
-  then the port by sector), so every other check of the test must pass and a higher count fails.
-- `make loop-late` fails. On 24 zero-noise reads of 7,000 cycles that start 300 to 512 bits before track
-  1's mark, with track 2 written 1010 from data bit 0 and its preamble 20 to 120 bits after track 1's, the
-  model decides 13 of them wrong on track 2 (up to 3,263 of about 13,500 bits, in both passes), while every
-  track-1 bit is right. The integrator is 15 to 1,603 units off at data bit 0 at plus or minus 2x10^-4,
-  against about 600 units for this length and 114 for a full sector. The same reads at plus or minus
-  5x10^-4, run by hand, are up to 5,201 units off and 20 of 24 are wrong. From `I = 0` at the read start,
-  the acquisition interval and the fast gear take only part of the offset into the integrator by the mark,
-  so the 1010 field coasts off. In model runs outside the make targets, higher tracking gains for the first
-  32 to 128 errors, GEAR_LEN 16 to 128 with TRK_KI2 5 or 0, ACQ_KI 0 or 5, TRK_KI 3 and TRK_KP 10 left as
-  many reads wrong or more.
-- `long_runs_t1`: pass 1 decides 0 and 512 track-2 bits of the 1010 read wrong and pass 2 0 and 616,
-  for the same reason, where the twin on the true phase gets every bit right in both passes. Only these
-  counts are waived (`t2_1010_wrong=0/512/0/616`), as in `all_transition`.
-  `long_runs_t2` passes.
-- `alltrans_late_neg` (one read of 7,000 cycles from 300 bits before track 1's preamble end, random data on
-  track 1 and 1010 on track 2 from data bit 0 at -2x10^-4, zero noise): pass 1, pass 2 and the port decide
-  608 of 13,600 track-2 bits wrong from data bit 11,184 on, all at a relative phase of 0.163 to 0.342 bit,
-  outside the band of 0.40 to 0.60 bit in which the architecture manual excuses them, in the model as in
-  the RTL. Every track-1 bit is right. The 1010 field carries no timing information, so the loop coasts on
-  the integrator value that the fast gear left after the first preamble of the read, and the phase error
-  grows past half a bit (architecture manual, section Data without timing information). The integrator
-  was not measured on this read. Only these counts are waived (`t2_late_wrong=608/608/608`, pass 1, pass 2
-  and the port). `alltrans_late_pos`, the same read at +2x10^-4, passes.
+- Zero-noise 1010 data on track 2 is decided wrong where the loop coasts off the true phase, which a
+  release may not carry. A 1010 field gives the loop no timing error, so it coasts on its integrator.
+  From `I = 0` at a read start the acquisition interval and the fast gear take only part of the offset into
+  the integrator by the mark, and the sync mark's tracking errors move it further in the fast gear (on
+  `all_transition` -119 units of 2^-24 bit per bit at the preamble end, +81 at the first data bit, +221 at
+  bit 64, against the 114 that a full 1010 field needs). The frequency hold carries the first field's value
+  into the second. `make loop-freq` fails on the 1010 fields, and `make loop-late` (24 zero-noise reads of
+  7,000 cycles that start 300 to 512 bits before track 1's mark, 1010 on track 2 from data bit 0) fails on
+  13 of them at plus or minus 2x10^-4 with the integrator 15 to 1,603 units off at data bit 0, and by hand
+  on 20 of 24 at plus or minus 5x10^-4. Every track-1 bit is right on these reads, and the twin on the
+  true phase decides every bit right. The known failures waive only the track-2 counts, so every other
+  check of these tests must pass and a higher count fails:
+
+  - `all_transition` (two sectors of 1010 on both tracks at +2x10^-4): pass 1 decides 0 and 576 track-2
+    bits of the two sectors wrong and the port 128 and 1,092 (`t2_1010_wrong=0/576/128/1092`). The 128
+    bits of the first sector lie in two pass-2 windows where the loop is 0.4 bit off, where pass 1 gets
+    them right on LLRs of 13 to 17 only and the noise estimate tips them.
+  - `long_runs_t1` (long runs on track 1 against 1010 on track 2): pass 1 0 and 512, pass 2 0 and 616
+    (`t2_1010_wrong=0/512/0/616`). `long_runs_t2` passes.
+  - `alltrans_late_neg` (one read of 7,000 cycles from 300 bits before track 1's preamble end, random
+    data on track 1, 1010 on track 2 from data bit 0, -2x10^-4, perceptron weights zero): 608 of 13,600
+    track-2 bits wrong in pass 1, pass 2 and at the port from data bit 11,184 on, all at a relative phase
+    of 0.163 to 0.342 bit, outside the band in which the architecture manual excuses them
+    (`t2_late_wrong=608/608/608`). `alltrans_late_pos`, the same read at +2x10^-4, passes.
+
+  Model runs outside the make targets found no mend. Higher tracking gains for the first 32 to 128 errors,
+  GEAR_LEN 16 to 128 with TRK_KI2 5 or 0, ACQ_KI 0 or 5, TRK_KI 3 and TRK_KP 10 left as many `loop-late`
+  reads wrong or more. A frequency estimate from two preamble tone blocks with a 12-step angle, loaded
+  into the integrator once per read, left 14 of 24 wrong: each block's phase was off by 0.014 bit RMS at
+  zero noise, mostly from the third harmonic of the 1100 preamble folding onto the tone at one sample per
+  bit, and a phase step inside the preamble was read as a frequency error of up to 17,600 units. A
+  correction of the integrator by the tone kick was removed earlier (design review N1, N2).
 - The test channel cannot represent a head with T50 near one bit and crosstalk of track 2 into reader 1
   below 0.06 with that of track 1 into reader 2 at 0.2 to 0.3, because it has one crosstalk factor for
   both readers. `alltrans_late_neg` and `alltrans_late_pos` therefore run on the default channel (pw50 of
@@ -210,6 +202,14 @@ of a read only.
   half the errors are dropped for as long as the pattern lasts (`burst_alternate` in `make test-itr`), and
   at LEN 16 triggers 18 cycles apart hold 17 of every 18 cycles with no cut and no bar (`burst_apart_18`).
   No fix is planned.
+- No test writes a clear of HOLDCNT in the cycles around a hold's start, which the interface manual
+  decides (design review B10, planned). Holds over an acquisition interval are reached only at random in
+  `burst_hold`.
+- No test reaches a sync miss and a mark found in one cycle, or two discarded sectors in one cycle while
+  the known-data discard count stands at 14. The framing checker's bounds cover both.
+- After a read shorter than 12 cycles STATUS.READ_ACTIVE is clear from the fall of the read gate until 12
+  cycles after its rise, while the read's samples are still on their way to als_frm (interface manual,
+  register notes).
 - Acquisition errors are never held, so a burst over a preamble can take extra track-2 slips before the
   mark and set LOCKLOSS for a sector whose bits all arrive (design review B2, model runs). The planned
   top-level test of that case was not written.
