@@ -668,15 +668,16 @@ The detector keeps a decaying sum ``B`` of the tracking errors' magnitudes. In e
 so ``B`` is about 16 times the mean ``|et|`` of the last few tens of errors, and ``|et|`` of -1024 counts
 as 1024. ``B`` stays at most 16,384.
 
-The hold decides on each cycle two cycles before it, while the read gate is high. So the cycles it counts
-run from a read's start to the second cycle after the read gate falls, whether a tracking
-error falls due in them or not (an acquisition cycle, for example). A trigger in cycle ``m`` holds the cycles ``m`` to ``m + LEN``. A hold is an unbroken run of
-held cycles. A trigger starts a hold when the cycle before it is not held, and otherwise extends the
-running hold to ``m + LEN``, so a trigger in the cycle right after a hold's last cycle extends that hold.
-Every tracking error that falls due in a held cycle is dropped: ``P`` is zero, and ``I`` and the gear count
-keep their values, so the loop coasts on ``I``. The lock count takes each dropped error as one outside
-LOCK_THR, because the loop does not track while it holds. The dropped errors still update ``B``, so a
-burst holds the loop for as long as its errors stay large, and for LEN cycles after that.
+The hold decides on a tracking error two cycles before the cycle that applies it, while the read gate is
+high, so the cycles it counts run from a read's first cycle to the second cycle after the read gate falls,
+whether a tracking error falls due in them or not (an acquisition cycle, for example). A trigger in cycle
+``m`` holds the cycles ``m`` to ``m + LEN``. A hold is an unbroken run of held cycles. A trigger starts a
+hold when the cycle before it is not held, and otherwise extends the running hold to ``m + LEN``, so a
+trigger in the cycle right after a hold's last cycle extends that hold. Every tracking error that falls due
+in a held cycle is dropped: ``P`` is zero, and ``I`` and the gear count keep their values, so the loop
+coasts on ``I``. The lock count takes each dropped error as one outside LOCK_THR, because the loop does not
+track while it holds. The dropped errors still update ``B``, so a burst holds the loop for as long as its
+errors stay large, and for LEN cycles after that.
 
 A hold that starts in cycle ``s`` is cut in cycle ``s + 4 MAX - 1`` (cycle ``s`` when MAX is zero) if it
 is still held in that cycle, also when its last trigger and LEN would end it there. So every hold lasts
@@ -694,12 +695,13 @@ bits without the hold (``make loop-burst``, the reads of ``lock_loss_pos`` and `
 seeds).
 
 Acquisition errors and the kick are never held. A burst over a preamble is therefore followed by the
-acquisition error, and it can leave the loop a whole bit off until the next preamble. The tracking errors
-of a read's last 16 intake cycles fall due in the 16 cycles after the read gate falls. The errors due in
-the first two of those cycles update ``B``, can be held and can start a hold, which HOLDCNT counts, and one
-that is not held changes only loop state that the next read start clears. The errors due in the later 14
-cycles are neither applied nor held and leave ``B`` as it is. A hold that runs when the gate falls keeps its
-state, holds nothing after those two cycles and is ended by the next read start. Reset and a read start clear ``B``, end a hold and lift the bar.
+acquisition error, and it can leave the loop a whole bit off until the next preamble. The tracking errors of
+a read's last 16 intake cycles fall due in the 16 cycles after the read gate falls. The errors due in the
+first two of those cycles update ``B``, can be held and can start a hold, which HOLDCNT counts, and one that
+is not held changes only loop state that the next read start clears. The errors due in the later 14 cycles
+are neither applied nor held and leave ``B`` as it is. A hold that runs when the gate falls keeps its state,
+holds nothing after those two cycles and is ended by the next read start. Reset and a read start clear
+``B``, end a hold and lift the bar.
 
 The loop sees a tracking error only in the cycle that applies it, 16 cycles after its intake cycle. The
 hold therefore drops the error that raises ``B`` above the threshold and every later one. The errors of the
@@ -707,13 +709,13 @@ intake cycles between the first sample of a burst and that error fall due earlie
 a burst of sigma 40 this is one to three errors, because a single error near full scale raises ``B`` by
 up to 1,024.
 
-The defaults were chosen from the bit-exact model (``make loop-burst``). The largest ``B`` over every tracking cycle of the 24
-three-sector reads of ``make lock`` (1,340,952 errors) is 629, and over the three six-sector reads of
-``make ber`` (335,160 errors) 797, at 26 dB. On the read of ``wrap_noise_burst`` without the hold, on ten
-seeds at plus and minus 5x10^-4, it reaches 1,041 to 1,721 under a sigma-10 burst and 2,440 to 3,599
-under a sigma-40 burst. A threshold of ``16 x 56 = 896`` gives no hold on any of the noise reads and holds
-the loop under every burst. A single ``|et|`` above a threshold separates less well: its largest value
-is 247 at the default noise and 304 to 434 under a sigma-10 burst.
+The defaults were chosen from the bit-exact model (``make loop-burst``). The largest ``B`` over every
+tracking cycle of the 24 three-sector reads of ``make lock`` (1,340,952 errors) is 629, and over the three
+six-sector reads of ``make ber`` (335,160 errors) 797, at 26 dB. On the read of ``wrap_noise_burst`` without
+the hold, on ten seeds at plus and minus 5x10^-4, it reaches 1,041 to 1,721 under a sigma-10 burst and 2,440
+to 3,599 under a sigma-40 burst. A threshold of ``16 x 56 = 896`` gives no hold on any of the noise reads
+and holds the loop under every burst. A single ``|et|`` above a threshold separates less well: its largest
+value is 247 at the default noise and 304 to 434 under a sigma-10 burst.
 
 Without the hold, the sigma-40 burst left one track-2 slip too many or too few on all ten seeds, and the
 sigma-10 burst on one of them, so 12,300 to 13,100 later track-2 bits of the sector were wrong. With the
@@ -927,17 +929,18 @@ the step that adds the bit.
 
 A sync miss, a truncated sector, a head that is not a first beat at data bit 0, an empty FIFO when a bit is
 needed (underrun) or a first beat at the head after data bit 0 ends the sector's known bits. The rest of the
-sector is marked invalid, and beats are discarded up to the next first beat. Where the sector's own first beat
-was never consumed (a sync miss, or an empty or non-first head at data bit 0), it is discarded as well. Such
-sectors are counted, two in a cycle whose track-2 bits hold two misses. A first beat that the discard meets while the count is not zero is discarded and takes
-one off the count, and the discard stops at a first beat that finds the count at zero. A sector whose data bit
-0 comes while the count is not zero, for example while the first beat of a sector whose mark was missed has
-not yet arrived, has no first beat of its own at the head, even where a first beat is there, and adds one to
-the count. A count of 15 no longer changes until the read ends, so every later beat of the read is discarded
-rather than given to the wrong sector. A first beat met after data bit 0 belongs to the next sector, so it
-stays at the head and the sector's missing bits count as an underrun. An underrun of a bit decided by a
-sample of intake cycle ``c`` sets the sticky underrun bit when LMS_EN and LMS_KD, as set by CTRL writes that
-complete up to cycle ``c + 15``, are both set.
+sector is marked invalid, and beats are discarded up to the next first beat. Where the sector's own first
+beat was never consumed (a sync miss, or an empty or non-first head at data bit 0), it is discarded as well.
+Such sectors are counted, two in a cycle whose track-2 bits hold two misses. A first beat that the discard
+meets while the count is not zero is discarded and takes one off the count, and the discard stops at a first
+beat that finds the count at zero. A sector whose data bit 0 comes while the count is not zero, for example
+while the first beat of a sector whose mark was missed has not yet arrived, has no first beat of its own at
+the head, even where a first beat is there, and adds one to the count. A count of 15 no longer changes until
+the read ends, so every later beat of the read is discarded rather than given to the wrong sector. A first
+beat met after data bit 0 belongs to the next sector, so it stays at the head and the sector's missing bits
+count as an underrun. An underrun of a bit decided by a sample of intake cycle ``c`` sets the sticky
+underrun bit when LMS_EN and LMS_KD, as set by CTRL writes that complete up to cycle ``c + 15``, are both
+set.
 
 The alignment FIFO (512 x 18 bits) holds the two samples and the two early decisions of every issued
 step until pass 1 has delivered that step's LLRs, in order. From there they travel with the noise

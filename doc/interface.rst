@@ -331,9 +331,9 @@ LOOP resets to 0x004B294D (ACQ_KP 13, ACQ_KI 4, TRK_KP 9, TRK_KI 2, ACQ_LEN 75) 
 steps drain. Address bits 1:0 are ignored. Perceptron weights and biases read back sign-extended.
 
 READ_ACTIVE is set while the read gate is high and while als_frm, either pass, the noise predictor or
-als_out holds samples, steps or beats of a read. After a read it clears in the cycle after the later of two events: the
-read's last step leaves pass 2, and its last beat that is not dropped is accepted at the port. A read's
-samples reach als_frm 12 cycles after their intake cycle, so after a read shorter than 12 cycles
+als_out holds samples, steps or beats of a read. After a read it clears in the cycle after the later of two
+events: the read's last step leaves pass 2, and its last beat that is not dropped is accepted at the port. A
+read's samples reach als_frm 12 cycles after their intake cycle, so after a read shorter than 12 cycles
 READ_ACTIVE is also clear from the fall of the gate until 12 cycles after its rise.
 
 The sticky bits, the counters other than HOLDCNT and the framing states take their events in the cycles
