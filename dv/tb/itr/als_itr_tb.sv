@@ -904,6 +904,19 @@ module als_itr_tb;
     return tc;
   endfunction
 
+  // two reads of 2,000 cycles with the registers written again 900 cycles into the gap
+  function automatic case_t between_reads(case_t tc);
+    tc.read_min = 2000;
+    tc.read_max = 2000;
+    tc.gap_min = 1000;
+    tc.gap_max = 1000;
+    tc.write_on = 1;
+    tc.write_after = 900;
+    tc.write_gear = tc.gear;
+    tc.write_burst = tc.burst;
+    return tc;
+  endfunction
+
   // every case runs once per round with its own seed; a case marked alone runs only when named
   function automatic bit selected(case_t tc, string only);
     return only == tc.name || (only == "" && tc.alone == 0);
@@ -1258,28 +1271,14 @@ module als_itr_tb;
       tc.acq_len = 75;
       tc.acq_kp = 7;
       tc.acq_ki = 1;
-      tc.read_min = 2000;
-      tc.read_max = 2000;
-      tc.gap_min = 1000;
-      tc.gap_max = 1000;
       tc.gear = 32'h112C_0005;
-      tc.write_on = 1;
-      tc.write_after = 900;
+      tc = between_reads(tc);
       tc.write_gear = 32'h1000_0005 | (32'(150 + round) << 16);
-      tc.write_burst = tc.burst;
       if (selected(tc, only)) run_case(tc);
 
       // ACQ_LEN lowered between reads while the interval of a framing start late in the read counts on
-      tc = closed_case("acq_len_write", seed + 42, 1.0e-3, 1023);
-      tc.read_min = 2000;
-      tc.read_max = 2000;
-      tc.gap_min = 1000;
-      tc.gap_max = 1000;
+      tc = between_reads(closed_case("acq_len_write", seed + 42, 1.0e-3, 1023));
       tc.pre_before_end = 100;
-      tc.write_on = 1;
-      tc.write_after = 900;
-      tc.write_gear = tc.gear;
-      tc.write_burst = tc.burst;
       tc.write_acq_len = 100;
       if (selected(tc, only)) run_case(tc);
 
@@ -1291,16 +1290,10 @@ module als_itr_tb;
       tc.acq_len = 75;
       tc.acq_kp = 6;
       tc.acq_ki = 0;
-      tc.read_min = 2000;
-      tc.read_max = 2000;
-      tc.gap_min = 1000;
-      tc.gap_max = 1000;
       tc.burst = 32'hFFC8_01E1;
       tc.burst_span = 600;
       tc.burst_end = 250;
-      tc.write_on = 1;
-      tc.write_after = 900;
-      tc.write_gear = tc.gear;
+      tc = between_reads(tc);
       tc.write_burst = 32'h0102_01E1;
       tc.want_hold = 1;
       if (selected(tc, only)) run_case(tc);
