@@ -1034,7 +1034,8 @@ static void late_run(void *m, struct media_read *rd, long cycles, int64_t *integ
   als_mdl_flush(m);
 }
 
-static void *late_model(const char *bank) {
+/* the model with a bank and the loop registers of the run, before the read */
+static void *loop_model(const char *bank) {
   void *m = als_mdl_create();
   long c;
   if (load_bank_file(m, bank)) {
@@ -1101,7 +1102,7 @@ static int run_loop_late(int argc, char **argv) {
     phase = calloc((size_t)cycles, sizeof(double));
     err = calloc((size_t)cycles, sizeof(int));
     seen = calloc((size_t)cycles, sizeof(int));
-    m = late_model(argv[0]);
+    m = loop_model(argv[0]);
     if (!m) {
       fprintf(stderr, "cannot read bank %s\n", argv[0]);
       return 2;
@@ -1195,18 +1196,14 @@ static int run_loop_lock(int argc, char **argv) {
     double offset = 0, phase, square = 0;
     long c, k, n = 0, count = 0, drops = 0, cycles, first_bits = 0, bits[16];
     struct media_read rd;
-    void *m = als_mdl_create();
-    als_model_t *model = (als_model_t *)m;
+    void *m;
+    als_model_t *model;
     double *error;
-    char line[256];
-    unsigned where, value;
-    FILE *bank;
-    if (gear_argument(argv[a])) {
-      als_mdl_free(m);
-      continue;
-    }
-    bank = fopen(argv[0], "r");
-    if (!bank || sscanf(argv[a], "%d:%lf", &seed, &offset) != 2) return 2;
+    if (gear_argument(argv[a])) continue;
+    if (sscanf(argv[a], "%d:%lf", &seed, &offset) != 2) return 2;
+    m = loop_model(argv[0]);
+    if (!m) return 2;
+    model = (als_model_t *)m;
     phase = lock_phase_of(seed);
     rd.chan = als_chan_create(seed);
     als_chan_set(rd.chan, "t2_offset", offset);
@@ -1217,24 +1214,6 @@ static int run_loop_lock(int argc, char **argv) {
     rd.stop = (media_sector_start(sectors) + 128) & ~1L;
     cycles = rd.stop / 2 + 400;
     error = calloc((size_t)cycles, sizeof(double));
-    while (fgets(line, sizeof line, bank))
-      if (line[0] != '#' && sscanf(line, "%x %x", &where, &value) == 2) {
-        als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
-        als_mdl_apb_write(m, 0x2000 + (int)where, value);
-      }
-    fclose(bank);
-    als_mdl_apb_write(m, 0x0004, 4);
-    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
-    als_mdl_apb_write(m, 0x0034, loop_gear);
-    if (loop_word != ALS_LOOP_RESET) {
-      als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
-      als_mdl_apb_write(m, 0x0024, loop_word);
-    }
-    if (loop_tone != ALS_TONE_RESET) {
-      als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
-      als_mdl_apb_write(m, 0x0038, loop_tone);
-    }
-    for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
     for (c = 0; c < cycles; c++) {
       int gate = 2 * c >= rd.start && 2 * c < rd.stop;
       als_mdl_cycle(m, 1, als_chan_sample(rd.chan, 1, 2 * c), als_chan_sample(rd.chan, 1, 2 * c + 1),
