@@ -263,6 +263,22 @@ Top-level tests
        written bit positions. MISSCNT1 and MISSCNT2 must equal the model's and the count that the framing
        rule gives on the written bits, at least one cycle must hold two track-2 misses, and the track-2
        discard count must only rise, to 15 in the RTL and in the model
+   * - ``sync_miss_mark``
+     - one read at zero noise and +5x10^-4 with PRE_DET 0 and SYNC_TOL 0, ACQ_LEN 0 and the tone estimate
+       off, track 1 in the usual layout and the track-2 mark written to end two decisions after a sync
+       window ends in the read's first slip cycle (decision 1,234, five windows of SYNC_WIN 246). That
+       cycle must hold the miss and the found mark in the model, MISSCNT1 and MISSCNT2, the MISS sticky
+       bits and both discard counts must equal the model's and those that the framing rule gives on the
+       written bits, and the sector of that mark must arrive whole and equal to the written bits
+   * - ``kd_drop_two_at_14``
+     - one read at zero noise and +5x10^-4 with PRE_DET 1, SYNC_WIN 0 and SYNC_TOL 0, ACQ_LEN 0 and the
+       tone estimate off. Track 2 is written as 1010 up to its mark, so that few misses come before its
+       data field, then 380 bits of 1010 and a 1100 field, so that the misses there take the discard count
+       to 14 just before a slip cycle whose two misses meet it. That cycle must count two discards from 14
+       in the model, the count must stop at 15 and take the same values in the RTL as in the model,
+       MISSCNT2 and the MISS sticky bits must equal the model's and the framing rule's, and both sectors
+       must arrive whole. MISSCNT1 is compared with the model only, because with PRE_DET 1 it depends on
+       the first decisions of the read, which do not follow the written bits
    * - ``drain_stall``
      - a read truncated after 1,900 data bits, the track-1 sink stalled for 2,500 cycles from 300 cycles
        after the gate falls, SWAP written 700 and 1,100 cycles after the fall and writes to the drained

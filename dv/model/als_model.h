@@ -53,6 +53,10 @@ int als_mdl_read_ends(void *m, int kind);
 int als_mdl_frame_state(void *m, int track);
 /* first beats still to be discarded on a track (1 or 2) */
 int als_mdl_kd_drop(void *m, int track);
+/* read cycles so far in which a track's framing took three decisions (kind 0), met two sync misses (1),
+   found the mark after a miss (2), or counted two discarded sectors from a count of 14 (3); first is the
+   read's decision number, from 0, of the first decision of the latest such cycle */
+int als_mdl_frame_cycles(void *m, int track, int kind, int *first);
 /* -1 while a swap waits on a drain whose end the model cannot time; samples of those cycles carry
    a bank bit the model does not predict */
 int als_mdl_active_bank(void *m);

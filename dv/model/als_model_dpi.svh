@@ -42,6 +42,8 @@ import "DPI-C" function int als_mdl_spread_max(input chandle m);
 import "DPI-C" function int als_mdl_sticky(input chandle m);
 import "DPI-C" function int als_mdl_read_ends(input chandle m, input int kind);
 import "DPI-C" function int als_mdl_frame_state(input chandle m, input int track);
+import "DPI-C" function int als_mdl_frame_cycles(input chandle m, input int track, input int kind,
+                                                 output int first);
 import "DPI-C" function int als_mdl_active_bank(input chandle m);
 import "DPI-C" function int als_mdl_capture_built();
 

@@ -8,6 +8,12 @@
 #define FLAG_LAST 4
 #define LOCK_SYNC_DELAY 6
 
+/* kinds of als_mdl_frame_cycles */
+#define ALS_FC_THREE 0
+#define ALS_FC_TWO_MISSES 1
+#define ALS_FC_MISS_MARK 2
+#define ALS_FC_TWO_DROPS_AT_14 3
+
 static int popcount32(uint32_t x)
 {
     int n = 0;
@@ -24,6 +30,7 @@ static int popcount32(uint32_t x)
 
 static void kd_drop_more(als_track_t *tr)
 {
+    tr->cycle_drops++;
     if (tr->drop_first < KD_DROP_MAX)
         tr->drop_first++;
 }
@@ -50,6 +57,45 @@ int als_mdl_kd_drop(void *h, int track)
 {
     als_model_t *m = (als_model_t *)h;
     return m->track[track == 2 ? 1 : 0].drop_first;
+}
+
+int als_mdl_frame_cycles(void *h, int track, int kind, int *first)
+{
+    als_track_t *tr = &((als_model_t *)h)->track[track == 2 ? 1 : 0];
+
+    if (kind < 0 || kind > 3) {
+        *first = -1;
+        return 0;
+    }
+    *first = tr->frame_first[kind];
+    return (int)tr->frame_cycles[kind];
+}
+
+static void cycle_open(als_track_t *tr)
+{
+    tr->cycle_first = tr->decisions;
+    tr->cycle_misses = 0;
+    tr->cycle_mark_after_miss = 0;
+    tr->cycle_drops = 0;
+    tr->cycle_drop_start = tr->drop_first;
+}
+
+static void cycle_note(als_track_t *tr, int kind)
+{
+    tr->frame_cycles[kind]++;
+    tr->frame_first[kind] = tr->cycle_first;
+}
+
+static void cycle_close(als_track_t *tr)
+{
+    if (tr->decisions - tr->cycle_first == 3)
+        cycle_note(tr, ALS_FC_THREE);
+    if (tr->cycle_misses == 2)
+        cycle_note(tr, ALS_FC_TWO_MISSES);
+    if (tr->cycle_mark_after_miss)
+        cycle_note(tr, ALS_FC_MISS_MARK);
+    if (tr->cycle_drops >= 2 && tr->cycle_drop_start == KD_DROP_MAX - 1)
+        cycle_note(tr, ALS_FC_TWO_DROPS_AT_14);
 }
 
 static void kd_end(als_track_t *tr)
@@ -143,6 +189,7 @@ static int framing(als_model_t *m, int t, int bit, int64_t c)
     int flags = 0;
 
     tr->shift = (tr->shift << 1) | (uint32_t)bit;
+    tr->decisions++;
     switch (tr->state) {
     case ALS_FS_PRE:
         tr->pre_count = bit != tr->d2 ? tr->pre_count + 1 : 0;
@@ -158,6 +205,8 @@ static int framing(als_model_t *m, int t, int bit, int64_t c)
         if (popcount32(tr->shift ^ m->csr.sync[t]) <= sync_tol) {
             tr->state = ALS_FS_DATA;
             tr->data_count = 0;
+            if (tr->cycle_misses)
+                tr->cycle_mark_after_miss = 1;
             if (t == 1) {
                 m->pair.lock_pending = 1;
                 m->pair.lock_sync = c;
@@ -165,6 +214,7 @@ static int framing(als_model_t *m, int t, int bit, int64_t c)
         } else if (tr->win_count >= sync_win) {
             als_csr_event(&m->csr, STK_MISS1 + t, c);
             als_csr_count(&m->csr, CNT_MISS1 + t, c, 1);
+            tr->cycle_misses++;
             tr->state = ALS_FS_PRE;
             tr->pre_count = 0;
             tr->missed = 1;
@@ -216,6 +266,7 @@ static void track_start(als_track_t *tr)
     tr->d2 = 0;
     tr->kd_active = 0;
     tr->missed = 0;
+    tr->decisions = 0;
     memset(tr->hist_bit, 0, sizeof(tr->hist_bit));
     memset(tr->hist_kb, 0, sizeof(tr->hist_kb));
     memset(tr->hist_kv, 0, sizeof(tr->hist_kv));
@@ -251,6 +302,8 @@ void als_frm_reset(als_model_t *m)
         m->track[t].drop_first = 0;
         track_start(&m->track[t]);
         m->track[t].state = ALS_FS_IDLE;
+        memset(m->track[t].frame_cycles, 0, sizeof(m->track[t].frame_cycles));
+        memset(m->track[t].frame_first, 0, sizeof(m->track[t].frame_first));
     }
     memset(&m->pair, 0, sizeof(m->pair));
 }
@@ -540,6 +593,8 @@ void als_frm_back(als_model_t *m, int64_t c)
     m->det.warm_pen = (int)((m->csr.det >> ALS_DET_WARM_PEN_LSB) & ALS_DET_WARM_PEN_MASK);
     n = 2 * (c - f->c0);
     m->track[1].pre_entry = 0;
+    cycle_open(&m->track[0]);
+    cycle_open(&m->track[1]);
 
     /* loop decisions of bits n and n + 1 */
     for (lane = 0; lane < 2; lane++) {
@@ -578,6 +633,9 @@ void als_frm_back(als_model_t *m, int64_t c)
         p->waiting[p->waiting_count++] = d;
         ns = pair_emit(m, f, c, steps, ns, last_step, last_data);
     }
+
+    cycle_close(&m->track[0]);
+    cycle_close(&m->track[1]);
 
     if (m->read_steps == 0 && ns > 0)
         steps[0].lo |= 1u << SR_SOR;

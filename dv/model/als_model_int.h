@@ -447,6 +447,15 @@ typedef struct {
     int hist_kv[3];
     int pre_entry;
     int missed;
+    /* framing events of the back-stage cycle under way, and counts of the read cycles that held them */
+    int decisions;
+    int cycle_first;
+    int cycle_misses;
+    int cycle_mark_after_miss;
+    int cycle_drops;
+    int cycle_drop_start;
+    long frame_cycles[4];
+    int frame_first[4];
 } als_track_t;
 
 /* step pairing: loop decisions per track-1 bit, track-2 samples in emission order, and the one step

@@ -1424,6 +1424,7 @@ module als_top_tb;
         if (!known) configure_loop(known);
         if (!known) configure_csr(known);
         if (!known) miss_configure(known);
+        if (!known) miss2_configure(known);
         if (!known) begin
           fail($sformatf("unknown test %s", test_name));
           conclude(0);
@@ -1936,6 +1937,7 @@ module als_top_tb;
   `include "als_top_loop.svh"
   `include "als_top_csr.svh"
   `include "als_top_miss.svh"
+  `include "als_top_miss2.svh"
 
   initial begin
     static int unsigned value = 0;
@@ -1993,6 +1995,7 @@ module als_top_tb;
     setup_loop();
     setup_csr();
     miss_setup();
+    miss2_setup();
     apb_drain();
     start_channel();
     if (overflow_test) plan_stall();
@@ -2032,6 +2035,7 @@ module als_top_tb;
     check_loop();
     check_csr();
     miss_conclude();
+    miss2_conclude();
     conclude(1);
   end
 

@@ -205,8 +205,6 @@ of a read only.
 - No test writes a clear of HOLDCNT in the cycles around a hold's start, which the interface manual
   decides (design review B10, planned). Holds over an acquisition interval are reached only at random in
   `burst_hold`.
-- No test reaches a sync miss and a mark found in one cycle, or two discarded sectors in one cycle while
-  the known-data discard count stands at 14. The framing checker's bounds cover both.
 - After a read shorter than 12 cycles STATUS.READ_ACTIVE is clear from the fall of the read gate until 12
   cycles after its rise, while the read's samples are still on their way to als_frm (interface manual,
   register notes).
