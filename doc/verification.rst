@@ -255,6 +255,13 @@ Top-level tests
        must be nonzero at the end and equal to the model's
    * - ``wrap_noise_burst_low``
      - the same read on seed 11 with a burst of sigma 10 codes, which the loop must still hold on
+   * - ``holdcnt_clear``
+     - two full sectors at zero noise and +5x10^-4 with 13 bursts of sigma 40 codes over 320 samples in the
+       data fields. A second model instance runs ahead over the read and gives the cycle ``h`` in which
+       HOLDCNT counts each burst's hold. For burst ``i`` a write to HOLDCNT completes in cycle ``h + i - 3``
+       (offsets -3 to +9), and HOLDCNT is read at once and 16 cycles after the write. Each read must equal
+       the model's and the number of holds counted from the write's last cycle to the read's first access
+       cycle, so the late read is 1 for offsets up to 0 and 0 after
    * - ``sync_miss_slip``
      - one read of 8,000 cycles at zero noise and +5x10^-4 with PRE_DET, SYNC_WIN and SYNC_TOL 0, marks
        that are never written, ACQ_LEN 0 and the tone estimate off, so every second decision is a miss and

@@ -337,8 +337,10 @@ module als_top_tb;
              expected_error
              ));
       // the model also sees refused partial writes, because one to the other bank holds a pending swap
-      if (pslverr_o === 1'b0 || apb_current.strobe != 'hF)
+      if (pslverr_o === 1'b0 || apb_current.strobe != 'hF) begin
         void'(als_mdl_apb_write_strb(model, apb_current.addr, apb_current.data, apb_current.strobe));
+        hold_mirror_write(apb_current.addr, apb_current.data, apb_current.strobe);
+      end
     end else begin
       int model_error = apb_sampled_error;
       int unsigned expected = apb_sampled;
@@ -515,6 +517,7 @@ module als_top_tb;
   task automatic monitor_cycle();
     als_mdl_cycle(model, int'(adc_valid_now), r1_now[0], r1_now[1], r2_now[0], r2_now[1],
                   int'(gate_now));
+    hold_cycle();
     gate_history.push_back(gate_now);
 
     if (psel_i && penable_i) begin
@@ -587,6 +590,7 @@ module als_top_tb;
     end
     regs_drive_adjust(gate);
     loop_drive_adjust();
+    hold_drive_adjust();
     if (ended >= 0 && gate_now && !gate) read_closed = 1;
     gate_now = gate;
     adc_valid_i <= adc_valid_now;
@@ -1424,6 +1428,7 @@ module als_top_tb;
         if (!known) configure_loop(known);
         if (!known) configure_csr(known);
         if (!known) miss_configure(known);
+        if (!known) hold_configure(known);
         if (!known) begin
           fail($sformatf("unknown test %s", test_name));
           conclude(0);
@@ -1936,6 +1941,7 @@ module als_top_tb;
   `include "als_top_loop.svh"
   `include "als_top_csr.svh"
   `include "als_top_miss.svh"
+  `include "als_top_hold.svh"
 
   initial begin
     static int unsigned value = 0;
@@ -2003,6 +2009,7 @@ module als_top_tb;
     run_alltrans();
     run_loop();
     run_csr();
+    run_hold();
     if (reset_read >= 0) begin
       reset_at = cycle_of_index((windows[0].start + windows[0].stop) / 2) + LATENCY;
       while (cycle < reset_at) @(posedge clk);
