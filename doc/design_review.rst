@@ -773,7 +773,8 @@ written yet, and a row whose fix is open is listed in the README's known issues.
      - serious
      - The interface manual gives the one cycle in which HOLDCNT counts a hold and states that a clear in
        that same cycle keeps the count.
-     - planned: a clear of HOLDCNT written in each cycle around a hold's start, against the model
+     - ``holdcnt_clear`` (a clear of HOLDCNT completing from 3 cycles before to 9 cycles after each of 13
+       holds' count cycle, every read against the model and the rule)
    * - B11
      - MAX 0, LEN 16 and one trigger in ``m``. The architecture manual holds cycle ``m``, drops its error,
        sets the bar and counts one hold, while the register text gave MAX as a bound of zero cycles.

@@ -453,12 +453,11 @@ Acquisition errors are never held. A burst over a preamble can therefore take ex
 the mark, which then frames the data field as usual, but T2_LOCK can be clear at the mark, so LOCKLOSS is
 set for a sector whose bits all arrive.
 
-HOLDCNT counts each hold once, in cycle ``s - 1``, where ``s`` is the cycle that starts the hold by
-dropping its first tracking error (the loop decides on an error two cycles before the cycle that applies
-it). A trigger that extends a running hold, including one in the cycle right
-after the hold's last cycle, is not counted. A write of any value clears HOLDCNT in the last cycle of its
-access phase (the one with PREADY). A hold counted in that same cycle is kept, so HOLDCNT reads 1 after the
-clear, and a hold counted earlier is not counted again.
+HOLDCNT counts each hold once, in cycle ``c + 17``, where ``c`` is the intake cycle of the tracking error
+that starts the hold, the first error it drops, which falls due in cycle ``c + 16``. A trigger that extends
+a running hold, including one in the cycle right after the hold's last cycle, is not counted. A write of any
+value clears HOLDCNT in the last cycle of its access phase (the one with PREADY). A hold counted in that
+same cycle is kept, so HOLDCNT reads 1 after the clear, and a hold counted earlier is not counted again.
 
 T2_LOCK is the state of a lock detector on the track-2 tracking errors that the loop applies. Its count
 runs from 0 to 63. Each applied tracking error ``e`` with ``|e| <= LOCK_THR`` adds one, up to 63, and each

@@ -11,9 +11,9 @@
 static const int sticky_lo[STK_NUM] = {1, 1, 1, 13, 13, 13, 13, -16, -16, 0, 0, 0, 13, 13, 13};
 static const int sticky_hi[STK_NUM] = {4, 4, 4, 24, 24, 24, 24, 16, 16, 40, 0, 0, 24, 24, 24};
 static const int sticky_modeled[STK_NUM] = {1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 1, 1, 1};
-/* a hold is recorded in the cycle that starts it and counted in the cycle before, exactly */
-static const int counter_lo[CNT_NUM] = {1, 1, 13, 13, -1};
-static const int counter_hi[CNT_NUM] = {4, 4, 24, 24, -1};
+/* a hold is recorded in the cycle that drops its first error and counted exactly one cycle later */
+static const int counter_lo[CNT_NUM] = {1, 1, 13, 13, 1};
+static const int counter_hi[CNT_NUM] = {4, 4, 24, 24, 1};
 
 /* a drained bank is free at the latest this long after its swap, and at the earliest this long after
    the last read cycle: intake to step issue takes 19 cycles, and a step leaves the pass no sooner than

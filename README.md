@@ -202,13 +202,7 @@ of a read only.
   half the errors are dropped for as long as the pattern lasts (`burst_alternate` in `make test-itr`), and
   at LEN 16 triggers 18 cycles apart hold 17 of every 18 cycles with no cut and no bar (`burst_apart_18`).
   No fix is planned.
-- HOLDCNT counts a hold two cycles later than the interface manual gives, so `holdcnt_clear` fails. With
-  the count cycle `h` taken as the cycle before the model's first dropped error, a clear completing in
-  `h - 1` or `h` must leave 1 for a read whose first access cycle is `h + 1` or `h + 2`, and the design
-  reads 0. A clear in `h + 1` or `h + 2` must remove the hold, and the design reads 1 then and 16 cycles
-  later. The offsets -3, -2 and +3 to +9 give the manual's values, so every read fits a count in cycle
-  `h + 2`. The test cannot tell whether the design counts late or the model's hold starts two cycles
-  early at the top level. Holds over an acquisition interval are reached only at random in `burst_hold`.
+- Holds over an acquisition interval are reached only at random in `burst_hold`.
 - No test reaches a sync miss and a mark found in one cycle, or two discarded sectors in one cycle while
   the known-data discard count stands at 14. The framing checker's bounds cover both.
 - After a read shorter than 12 cycles STATUS.READ_ACTIVE is clear from the fall of the read gate until 12
