@@ -202,9 +202,11 @@ of a read only.
   half the errors are dropped for as long as the pattern lasts (`burst_alternate` in `make test-itr`), and
   at LEN 16 triggers 18 cycles apart hold 17 of every 18 cycles with no cut and no bar (`burst_apart_18`).
   No fix is planned.
-- No test writes a clear of HOLDCNT in the cycles around a hold's start, which the interface manual
-  decides (design review B10, planned). Holds over an acquisition interval are reached only at random in
-  `burst_hold`.
+- Holds over an acquisition interval are reached only at random in `burst_hold`.
+- In `kd_drop_two_at_14` (PRE_DET 1) the track-1 miss count is compared with the model only. The
+  framing rule worked on the written bits gives 488 track-1 misses, against 486 in the RTL and in the
+  model, which pass over decisions 4 to 8 of the read. Whether the rule or the testbench's reading of the
+  first decisions is at fault was not found.
 - After a read shorter than 12 cycles STATUS.READ_ACTIVE is clear from the fall of the read gate until 12
   cycles after its rise, while the read's samples are still on their way to als_frm (interface manual,
   register notes).
