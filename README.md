@@ -84,7 +84,7 @@ bits with the written ones.
 
 | result | figure | make target |
 |---|---|---|
-| top-level tests | 64 tests, 61 pass, 3 known failures whose track-2 bit errors alone are waived (`all_transition`, `long_runs_t1`, `alltrans_late_neg`, below) | `make test-top` |
+| top-level tests | 67 tests, 64 pass, 3 known failures whose track-2 bit errors alone are waived (`all_transition`, `long_runs_t1`, `alltrans_late_neg`, below) | `make test-top` |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4, 0 bit errors | `make test-top` (`zero_noise`, `zero_noise_offset`) |
 | slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1 and y2, 37 track-2 and 38 track-1 slips, 9 and 7 of them in mid-window and one of each kind on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
 | reads up to the read-length limit | 16 full sectors in one read, then two one-sector reads, 663,552 bits per track at each offset, 0 bit errors, every written bit delivered once and in order: +5x10^-4 with 335 track-2 slips, -5x10^-4 with 340 track-1 slips, +2x10^-4 | `make test-top` (`reads_limit`, `reads_limit_neg`, `reads_limit_std`) |
@@ -103,7 +103,7 @@ bits with the written ones.
 | loop integrator, the `make lock` seeds in three-sector reads and the zero-noise reads of `all_transition`, `long_runs_t1` and `long_runs_t2` | error against the offset: first preamble ends RMS 1.26x10^-4, worst 2.16x10^-4; later preamble ends RMS 3.8x10^-6 (64 units of 2^-24 bit per bit), worst 1.13x10^-5, against 6.9x10^-5 RMS before the frequency hold; data field ends RMS 1.8x10^-6, worst 4.5x10^-6; at zero noise the 1010 fields coast on +209 to +221 units (bit 64 of the first field) and +230 and +240 (second field), against the 114 units (6.8x10^-6) that a 1010 field needs | `make loop-freq` (fails on the 1010 fields) |
 | bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle; with a sink stalled for 2,500 cycles after a read, the drained bank freed once pass 2 is empty, 48 writes to it accepted and a second SWAP applied at once | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`, `drain_stall`) |
 | capture SRAM | 4,096 steps with slip steps captured at +5x10^-4 and read back against the model, CAPPOS against the model, and with WARM_PEN 0 pass 1 repeated from the records and CAPPOS equal to the model's pass-1 LLRs on 3,968 steps; on 1010 data windows moved by 32 steps change 3,228 of them; a capture armed in mid-sector and carried over a short read; at the csr level every word of 12 captures on plain arrays and on the macro models | `make test-top` (`capture_slip`, `capture_rearm`, `capture_1010`), `make test-csr` |
-| sticky bits, counters and APB errors | every STICKY bit set by its event and cleared alone by W1C, counters saturating at 65,535 and cleared alone, every PSLVERR case; MISSCNT1 8,000 and MISSCNT2 8,004 on a read with a miss at every second decision and four cycles of two track-2 misses, equal to the model and to the count from the written bits | `make test-top` (`regs`, `sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`, `sync_miss_slip`) |
+| sticky bits, counters and APB errors | every STICKY bit set by its event and cleared alone by W1C, counters saturating at 65,535 and cleared alone, every PSLVERR case; MISSCNT1 8,000 and MISSCNT2 8,004 on a read with a miss at every second decision and four cycles of two track-2 misses, equal to the model and to the count from the written bits; a miss and a mark found in one slip cycle counted, and two discards in one cycle stopping the known-data discard count at 15; a clear of HOLDCNT completing from 3 cycles before to 9 cycles after each of 13 holds' count cycle, every read as the interface manual's rule and the model give | `make test-top` (`regs`, `sticky_events`, `sticky_late`, `counter_saturate`, `miss_saturate`, `overflow`, `sync_miss_slip`, `sync_miss_mark`, `kd_drop_two_at_14`, `holdcnt_clear`) |
 | reset | reset in mid-sector and, in `reset_sector`, again before the next read, outputs low through each reset and its synchronizer; an APB write held through the reset until PREADY, once from after its setup cycle and once from after its first access cycle, completes in intake cycle 1 without PSLVERR and takes effect, and the next access follows with one wait state; the next sector bit-exact | `make test-top` (`reset_sector`, `reset_traffic`) |
 | known data | underruns on either track, a missed sync mark, a read aborted 8 bits before a sector's end and the sector retried with every known bit valid and right, a sector counted while a missed sector's first beat is still to come, and the count cleared at a read's end | `make test-top` (`kd_underrun`, `kd_underrun_t1`, `lms_kd_miss`, `kd_retry`, `kd_miss_pending`, `kd_count_reset`) |
 | noise cancellation, pass-2 over pass-1 errors | track 1: 535/1,357 (0.394), 258/1,021 (0.253), 197/897 (0.220); track 2: 1,061/1,768 (0.600), 627/1,408 (0.445), 497/1,237 (0.402) at 26, 28, 30 dB, against the limit of 0.75 | `make ber` |
