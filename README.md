@@ -207,6 +207,10 @@ of a read only.
   framing rule worked on the written bits gives 488 track-1 misses, against 486 in the RTL and in the
   model, which pass over decisions 4 to 8 of the read. Whether the rule or the testbench's reading of the
   first decisions is at fault was not found.
+- The reference model places the events of the sticky bits and of the counters other than HOLDCNT within
+  windows of cycles (for example 13 to 24 cycles after the intake cycle for the miss counters), not at the
+  exact cycles of the interface manual's table of status delays, and the testbench leaves a bit or count
+  unchecked while an event's window is open. A delay that moved within its window would not be caught.
 - After a read shorter than 12 cycles STATUS.READ_ACTIVE is clear from the fall of the read gate until 12
   cycles after its rise, while the read's samples are still on their way to als_frm (interface manual,
   register notes).
