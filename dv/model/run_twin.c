@@ -345,6 +345,21 @@ static int load_bank_file(void *m, const char *path) {
   return 0;
 }
 
+/* GEAR, and LOOP and TONE where the run sets them, then eight idle cycles */
+static void write_loop_registers(void *m) {
+  long c;
+  als_mdl_apb_write(m, 0x0034, loop_gear);
+  if (loop_word != ALS_LOOP_RESET) {
+    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+    als_mdl_apb_write(m, 0x0024, loop_word);
+  }
+  if (loop_tone != ALS_TONE_RESET) {
+    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+    als_mdl_apb_write(m, 0x0038, loop_tone);
+  }
+  for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+}
+
 /* the bit-exact model over one read, bank file written into bank 1 and swapped in */
 static void *model_read(struct media_read *rd, const char *bank_path, const char *nn_path, unsigned frame) {
   void *m = als_mdl_create();
@@ -358,16 +373,7 @@ static void *model_read(struct media_read *rd, const char *bank_path, const char
   if (frame) als_mdl_apb_write(m, 0x0014, frame);
   als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
   if (warm_pen >= 0) als_mdl_apb_write(m, 0x0020, 0x408u | (unsigned)warm_pen << ALS_DET_WARM_PEN_LSB);
-  als_mdl_apb_write(m, 0x0034, loop_gear);
-  if (loop_word != ALS_LOOP_RESET) {
-    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
-    als_mdl_apb_write(m, 0x0024, loop_word);
-  }
-  if (loop_tone != ALS_TONE_RESET) {
-    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
-    als_mdl_apb_write(m, 0x0038, loop_tone);
-  }
-  for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+  write_loop_registers(m);
   for (c = 0; c < cycles; c++) {
     long k = 2 * c;
     int gate = k >= rd->start && k < rd->stop;
@@ -1037,23 +1043,13 @@ static void late_run(void *m, struct media_read *rd, long cycles, int64_t *integ
 /* the model with a bank and the loop registers of the run, before the read */
 static void *loop_model(const char *bank) {
   void *m = als_mdl_create();
-  long c;
   if (load_bank_file(m, bank)) {
     als_mdl_free(m);
     return NULL;
   }
   als_mdl_apb_write(m, 0x0004, 4);
   als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
-  als_mdl_apb_write(m, 0x0034, loop_gear);
-  if (loop_word != ALS_LOOP_RESET) {
-    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
-    als_mdl_apb_write(m, 0x0024, loop_word);
-  }
-  if (loop_tone != ALS_TONE_RESET) {
-    als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
-    als_mdl_apb_write(m, 0x0038, loop_tone);
-  }
-  for (c = 0; c < 8; c++) als_mdl_cycle(m, 0, 0, 0, 0, 0, 0);
+  write_loop_registers(m);
   return m;
 }
 
