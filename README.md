@@ -116,7 +116,7 @@ bits with the written ones.
 | formal proofs at reduced sizes | alignment FIFO, step FIFO, output stream, bank ownership, LMS window bank and LMS coefficient bank proved unbounded (abc pdr, k-induction); slip spacing of at least 64 track-1 bits, one slip per cycle, the sample step and the phase range of the NCO proved unbounded (k-induction) for every loop word; LMS updates of both banks and slips exactly 64 bits apart reached (covers, depth 60 and 48); 9 of 9 (`doc/formal.rst`) | `make formal` |
 | coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,472 of 1,486 (99.1%), branches 1,001 of 1,008 (99.3%), against 90%; 73 of 75 cover points hit, the two step-FIFO points (high water, overrun) listed as known misses because only `make test-slip` reaches them | `make coverage` |
 | mutants, deliberate test bugs applied to copies | 32 rows: 23 killed, 7 proved equivalent (M18, M21, M22, M23, M30, M33, M35), 2 waived with reasons (M4, M27); M16 and M17 left the table with their lines | `make mutants-ci`, `make mutant-proofs` |
-| synthesis of units alone (ports of a unit top at 200 ps), slow corner before placement | on the final RTL: als_itr 36,949 cells, 4,626.7 um2, +101.1 ps (worst path from the tracking error through the burst decision to the integrator term), als_frm 39,256 cells, 7,081.7 um2, +86.6 ps, als_out 79,845 cells, 10,907.7 um2, +565.9 ps, als_eq 112,338 cells, 14,343.3 um2, +267.5 ps; als_csr 44,479 cells, 12,497.5 um2, +833.3 ps before the gain clamps and the GEAR and BURST fields; on earlier RTL: als_out_stream 39,736 cells +697.7 ps, als_eq_fir at 8 bits 15,616 +546.0 ps, als_det_unit 97,602 +334.8 ps, als_det_llr 20,114 +575.6 ps, als_nnp 451,227 +530.8 ps, als_itr_nco alone with the slip guard +841.0 ps; one unit at a time, 4 min 32 s (als_itr) to 39 min 44 s (als_eq), at most 1.1 GB resident | `make synth SYNTH_TOP=<unit>` |
+| synthesis of units alone (ports of a unit top at 200 ps), slow corner before placement | before the hold-start rule of als_itr_burst, the per-cycle miss count of als_frm and the drain end and miss counters of als_csr: als_itr 36,949 cells, 4,626.7 um2, +101.1 ps (worst path from the tracking error through the burst decision to the integrator term), als_frm 39,256 cells, 7,081.7 um2, +86.6 ps, als_out 79,845 cells, 10,907.7 um2, +565.9 ps, als_eq 112,338 cells, 14,343.3 um2, +267.5 ps; als_csr 44,479 cells, 12,497.5 um2, +833.3 ps before the gain clamps and the GEAR and BURST fields; on earlier RTL: als_out_stream 39,736 cells +697.7 ps, als_eq_fir at 8 bits 15,616 +546.0 ps, als_det_unit 97,602 +334.8 ps, als_det_llr 20,114 +575.6 ps, als_nnp 451,227 +530.8 ps, als_itr_nco alone with the slip guard +841.0 ps; one unit at a time, 4 min 32 s (als_itr) to 39 min 44 s (als_eq), at most 1.1 GB resident | `make synth SYNTH_TOP=<unit>` |
 | synthesis of the full block with both passes and the noise predictor, before the capture SRAM and the split of the predictor's adder trees | 1,918,299 cells, 254,341 um2, worst setup slack +73.7 ps at the slow corner before placement, no negative slack; worst per unit: u_nnp +73.7 ps (product to adder-tree register), u_det2 +82.2 ps and u_det1 +87.2 ps (branch metric to ACS), u_eq +90.9 ps (LMS update), u_itr +109.8 ps (phase register), u_out +115.8 ps, u_frm +270.4 ps; 3 h 41 min on one core, 13.2 GB peak memory | `make synth` |
 | layout of sub-units by the stock flow at 1,739 ps, WC and BC with reset timing | on the final RTL: als_eq_fir (one of four track-2 FIRs, 8-bit samples, 15,642 cells, 1,947.2 um2): setup +558.9 / +1,097.5 ps, hold +32.6 / +25.4 ps, no reset pins; als_det_llr (the LLR stage of a pass, 7-bit tag, 21,837 cells, 2,613.9 um2): setup +306.7 / +947.5 ps, hold +42.4 / +26.8 ps, recovery +1,458.8 / +1,517.3 ps, removal +44.9 / +32.0 ps on 60 reset pins; 1 h 13 min and 1 h 27 min with 3 cores, 5.1 and 6.8 GB peak; before the due-rule change and the spill flag of als_out_pack: als_out_scale (one of four, 800 cells): setup +576.0 / +1,106.8 ps, hold +32.8 / +39.7 ps; als_out_pack (one of two, 522 cells): setup +1,112.3 / +1,346.0 ps, hold +6.2 / +25.7 ps, recovery +1,440.4 / +1,498.7 ps, removal +21.8 / +33.3 ps; every net routed and 0 router DRC violations in all four | `make pnr PNR_TOP=als_eq_fir`, `als_det_llr`, `als_out_scale`, `als_out_pack` |
 | unit netlists in the top level, on commit 1f064c8 (before the burst hold, the frequency hold and the gain clamps, which change als_itr and als_csr) | the synthesized netlists of als_out (`zero_noise`), als_itr (`reads`), als_frm (`reads`), als_csr (`regs`) and als_eq (`reads`), each in place of its RTL, pass | `make netlist-test` |
