@@ -1283,13 +1283,8 @@ module als_itr_tb;
       if (selected(tc, only)) run_case(tc);
 
       // a read that ends in a burst hold, then LEN and MAX lowered between reads
-      tc = base_case("burst_max_write", seed + 27);
-      tc.ted = TED_CLOSED;
-      tc.ted_span = 256;
-      tc.offset = 5.0e-4;
-      tc.acq_len = 75;
-      tc.acq_kp = 6;
-      tc.acq_ki = 0;
+      tc = closed_case("burst_max_write", seed + 27, 5.0e-4, 75);
+      tc.want_lock = 0;
       tc.burst = 32'hFFC8_01E1;
       tc.burst_span = 600;
       tc.burst_end = 250;
