@@ -321,10 +321,6 @@ static int gear_argument(const char *arg) {
     loop_tone = (unsigned)strtoul(arg + 5, NULL, 0);
     return 1;
   }
-  if (!strncmp(arg, "loop=", 5)) {
-    loop_word = (unsigned)strtoul(arg + 5, NULL, 0);
-    return 1;
-  }
   if (strncmp(arg, "gear=", 5)) return 0;
   loop_gear = (unsigned)strtoul(arg + 5, NULL, 0);
   return 1;
