@@ -755,6 +755,15 @@ of a read was not locked within 400 bits. The tracking errors of the preamble's 
 applied 16 cycles late, still in the fast gear, so a 1010 field coasts on the value of ``I`` some 64 bits
 into the field rather than on its value at the first bit.
 
+The samples of the first preamble also limit any other estimate of the frequency. At zero noise the
+rounding error of the 7-bit reader codes repeats with the preamble's period of four bits and changes only
+as the relative phase drifts, so it does not average out within a preamble, and it makes the tracking error
+step by several units at a constant phase error. Over the samples from a read start 300 to 512 bits before
+track 1's mark to the end of track 2's preamble, a quarter-rate tone estimate on the codes of both readers
+is up to 1,020 units off and a least-squares fit of the channel with every parameter known but track 2's
+phase and offset up to 511 units (``make freq-bound``, on the reads of ``make loop-late``). The same tone
+estimate on unquantized samples, with eight samples dropped at each end of the window, is within 48 units.
+
 Later preambles are taken on a locked loop, so their intervals hold the frequency (section Acquisition
 intervals). After a tracked data field ``I`` then keeps the slow gear's value into the next field. After a
 field that coasted, the kick corrects the phase that the coast gathered and ``I`` keeps the value that the

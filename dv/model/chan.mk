@@ -4,7 +4,7 @@ CHAN_CFLAGS := -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Wextra -I$(CHAN_SRC)
 CHAN_LIBS := -lm
 CHAN_MODEL_C := $(wildcard $(CHAN_SRC)/als_model*.c)
 
-.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq loop-lock loop-hangup lms-alltrans loop-burst loop-gains loop-late
+.PHONY: test-chan twin-loop twin-ber train-nnp twin-alltrans loop-freq loop-lock loop-hangup lms-alltrans loop-burst loop-gains loop-late freq-bound
 
 $(CHAN_BUILD):
 	mkdir -p $@
@@ -125,3 +125,8 @@ loop-gains: $(CHAN_BUILD)/run_twin
 	    echo "$$out" | grep summary; \
 	  done; done; \
 	done; exit $$status
+
+# the track-2 offset that estimators outside the model read from the samples of the loop-late reads, from the
+# read start to track 2's preamble end and over its whole preamble
+freq-bound: $(CHAN_BUILD)/run_twin
+	$(CHAN_BUILD)/run_twin freq-bound $(LATE_READS)

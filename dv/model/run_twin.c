@@ -1049,6 +1049,20 @@ static void *loop_model(const char *bank) {
   return m;
 }
 
+static void *late_channel(int seed, double offset, int delay, int t1_alt) {
+  void *chan = als_chan_create(seed);
+  int b;
+  als_chan_set(chan, "noiseless", 1.0);
+  als_chan_set(chan, "t2_offset", offset);
+  als_chan_set(chan, "t2_phase", lock_phase_of(seed));
+  for (b = 0; b < delay; b++) als_chan_write_bit(chan, 2, (int)((b * 2654435761u + (unsigned)seed) >> 31));
+  for (b = 0; b < 2; b++) {
+    als_chan_write_sector(chan, 1, PREAMBLE, SYNC_MARK, SECTOR_BITS, t1_alt ? ALS_CHAN_ALL_TRANSITION : ALS_CHAN_RANDOM);
+    als_chan_write_sector(chan, 2, PREAMBLE, SYNC_MARK, SECTOR_BITS, ALS_CHAN_ALL_TRANSITION);
+  }
+  return chan;
+}
+
 static int run_loop_late(int argc, char **argv) {
   int a, result = 0;
   long worst_wrong = 0;
@@ -1075,16 +1089,7 @@ static int run_loop_late(int argc, char **argv) {
       rd.stop = (media_sector_start(1) + 128) & ~1L;
       cycles = rd.stop / 2 + 400;
     } else if (sscanf(argv[a], "%d:%lf:%d:%d:%d", &seed, &offset, &start, &delay, &t1_alt) == 5) {
-      rd.chan = als_chan_create(seed);
-      als_chan_set(rd.chan, "noiseless", 1.0);
-      als_chan_set(rd.chan, "t2_offset", offset);
-      als_chan_set(rd.chan, "t2_phase", lock_phase_of(seed));
-      for (b = 0; b < delay; b++) als_chan_write_bit(rd.chan, 2, (int)((b * 2654435761u + (unsigned)seed) >> 31));
-      for (b = 0; b < 2; b++) {
-        als_chan_write_sector(rd.chan, 1, PREAMBLE, SYNC_MARK, SECTOR_BITS,
-                              t1_alt ? ALS_CHAN_ALL_TRANSITION : ALS_CHAN_RANDOM);
-        als_chan_write_sector(rd.chan, 2, PREAMBLE, SYNC_MARK, SECTOR_BITS, ALS_CHAN_ALL_TRANSITION);
-      }
+      rd.chan = late_channel(seed, offset, delay, t1_alt);
       rd.start = start & ~1L;
       rd.stop = rd.start + 2 * LATE_CYCLES;
       cycles = rd.stop / 2 + 400;
@@ -1172,6 +1177,311 @@ static int run_loop_late(int argc, char **argv) {
   }
   printf("late reads: most wrong bits of a track %ld, worst integrator error at data bit 0 or 64 %+.0f units\n",
          worst_wrong, worst_field);
+  return result;
+}
+
+/* Track-2 offset estimated outside the model from the reader codes of a loop-late read, over the samples from
+   the read start to track 2's preamble end and over track 2's whole preamble. The tone estimates demodulate
+   q = 16 x2 - CROSS x1 at a quarter of the sample rate in blocks of 32 samples and fit a line to the unwrapped
+   block phases. The channel's crosstalk of 0.25 is CROSS 4, so one setting stands for both. Genie 1 takes
+   reader 2 less the channel's own track-1 signal. Genie 2 fits the channel, with every parameter known but track
+   2's phase and offset, to the codes of both readers by least squares. The code cells give the offsets at which
+   some phase reproduces every code, on the model linearized at the truth. Errors are in units of 2^-24 bit per
+   bit. */
+#define BOUND_UNIT 16777216.0
+#define BOUND_BLOCK 32
+#define BOUND_TRIM 8
+#define BOUND_CROSS 4
+#define BOUND_TWO_PI 6.283185307179586
+#define BOUND_ESTIMATES 8
+#define BOUND_SPAN 100000
+
+static const char *const bound_names[BOUND_ESTIMATES] = {
+    "tone", "tone CROSS 0", "tone unquantized", "tone trimmed", "unquantized trimmed", "genie 1", "genie 2", "codes"};
+
+static double tone_to_offset(double frequency) { return 1.0 - 0.25 / frequency; }
+
+static double block_tone(const double *q, long n) {
+  long blocks = n / BOUND_BLOCK, skip = (n - blocks * BOUND_BLOCK) / 2, b, i;
+  double last = 0, sx = 0, sy = 0, sxx = 0, sxy = 0, slope;
+  for (b = 0; b < blocks; b++) {
+    double re = 0, im = 0, angle, x;
+    for (i = 0; i < BOUND_BLOCK; i++) {
+      long k = skip + b * BOUND_BLOCK + i;
+      if ((k & 3) == 0) re += q[k];
+      if ((k & 3) == 1) im -= q[k];
+      if ((k & 3) == 2) re -= q[k];
+      if ((k & 3) == 3) im += q[k];
+    }
+    angle = atan2(im, re);
+    if (b) angle += BOUND_TWO_PI * floor((last - angle) / BOUND_TWO_PI + 0.5);
+    last = angle;
+    x = (double)(skip + b * BOUND_BLOCK) + 0.5 * (BOUND_BLOCK - 1);
+    sx += x;
+    sy += angle;
+    sxx += x * x;
+    sxy += x * angle;
+  }
+  slope = (blocks * sxy - sx * sy) / (blocks * sxx - sx * sx);
+  return tone_to_offset(0.25 + slope / BOUND_TWO_PI);
+}
+
+/* genie model of both readers: track 1 fixed, track 2 from a channel holding only its bits */
+struct genie {
+  void *track2;
+  long first, n, centre_bit;
+  double xtalk;
+  const double *track1[2];
+  const int *codes[2];
+};
+
+static void genie_model(const struct genie *g, double centre, double offset, double *model) {
+  long k;
+  als_chan_set(g->track2, "t2_offset", offset);
+  als_chan_set(g->track2, "t2_phase", centre - (double)g->centre_bit * (1.0 - offset));
+  for (k = 0; k < g->n; k++) {
+    double own = als_chan_clean(g->track2, 2, g->first + k);
+    model[k] = g->track1[0][k] + g->xtalk * own;
+    model[g->n + k] = g->track1[1][k] + own;
+  }
+}
+
+static double genie_residual(const struct genie *g, double centre, double offset, double *residual) {
+  double cost = 0;
+  long k;
+  genie_model(g, centre, offset, residual);
+  for (k = 0; k < 2 * g->n; k++) {
+    residual[k] = g->codes[k / g->n][k % g->n] - residual[k];
+    cost += residual[k] * residual[k];
+  }
+  return cost;
+}
+
+/* derivatives of the model in the centre phase and the offset, by central differences */
+static void genie_jacobian(const struct genie *g, double centre, double offset, double *phase_column,
+                           double *offset_column, double *scratch) {
+  const double dp = 1e-5, df = 1e-8;
+  long k;
+  genie_model(g, centre + dp, offset, phase_column);
+  genie_model(g, centre - dp, offset, scratch);
+  for (k = 0; k < 2 * g->n; k++) phase_column[k] = (phase_column[k] - scratch[k]) / (2 * dp);
+  genie_model(g, centre, offset + df, offset_column);
+  genie_model(g, centre, offset - df, scratch);
+  for (k = 0; k < 2 * g->n; k++) offset_column[k] = (offset_column[k] - scratch[k]) / (2 * df);
+}
+
+/* grid over the channel's phase range and plus or minus 6x10^-4, then damped Gauss-Newton */
+static double genie_fit(const struct genie *g) {
+  long m = 2 * g->n, k;
+  double *r = malloc((size_t)m * sizeof(double)), *a = malloc((size_t)m * sizeof(double));
+  double *b = malloc((size_t)m * sizeof(double)), *s = malloc((size_t)m * sizeof(double));
+  double best = INFINITY, centre = 0, offset = 0, cost;
+  int p, f, iteration;
+  for (p = 0; p < 32; p++)
+    for (f = -30; f <= 30; f++) {
+      double o = 2e-5 * f;
+      double c = (double)g->centre_bit * (1.0 - o) + p / 32.0;
+      double value = genie_residual(g, c, o, r);
+      if (value < best) {
+        best = value;
+        centre = c;
+        offset = o;
+      }
+    }
+  cost = genie_residual(g, centre, offset, r);
+  for (iteration = 0; iteration < 40; iteration++) {
+    double aa = 0, ab = 0, bb = 0, ar = 0, br = 0, det, dc, df, scale = 1.0, trial = INFINITY;
+    genie_jacobian(g, centre, offset, a, b, s);
+    for (k = 0; k < m; k++) {
+      aa += a[k] * a[k];
+      ab += a[k] * b[k];
+      bb += b[k] * b[k];
+      ar += a[k] * r[k];
+      br += b[k] * r[k];
+    }
+    det = aa * bb - ab * ab;
+    dc = (bb * ar - ab * br) / det;
+    df = (aa * br - ab * ar) / det;
+    while (scale > 1e-6) {
+      trial = genie_residual(g, centre + scale * dc, offset + scale * df, s);
+      if (trial <= cost) break;
+      scale *= 0.5;
+    }
+    if (trial > cost) break;
+    centre += scale * dc;
+    offset += scale * df;
+    cost = genie_residual(g, centre, offset, r);
+    if (fabs(scale * df) < 1e-4 / BOUND_UNIT && fabs(scale * dc) < 1e-7) break;
+  }
+  free(r);
+  free(a);
+  free(b);
+  free(s);
+  return offset;
+}
+
+/* The offsets, in whole units from the true one, at which a phase exists that puts every model sample within
+   the cell of its code, on the model linearized at the truth; a clipped code bounds one side only. Returns
+   -1 when the truth itself misses a cell, which means the genie model is not the generator. */
+static int code_interval(const struct genie *g, double centre, double offset, long *low, long *high) {
+  long m = 2 * g->n, k, s;
+  int side;
+  double *r = malloc((size_t)m * sizeof(double)), *a = malloc((size_t)m * sizeof(double));
+  double *b = malloc((size_t)m * sizeof(double)), *scratch = malloc((size_t)m * sizeof(double));
+  int result = 0;
+  genie_residual(g, centre, offset, r);
+  genie_jacobian(g, centre, offset, a, b, scratch);
+  for (k = 0; k < m; k++) {
+    int code = g->codes[k / g->n][k % g->n];
+    if ((code < 63 && r[k] < -0.5 - 1e-9) || (code > -64 && r[k] > 0.5 + 1e-9)) result = -1;
+  }
+  for (side = -1; side <= 1 && !result; side += 2) {
+    for (s = 1; s <= BOUND_SPAN; s++) {
+      double d = side * s / BOUND_UNIT, lo = -INFINITY, hi = INFINITY;
+      for (k = 0; k < m && lo <= hi; k++) {
+        int code = g->codes[k / g->n][k % g->n];
+        double top = code == -64 ? INFINITY : 0.5, bottom = code == 63 ? -INFINITY : -0.5;
+        double u = r[k] - b[k] * d - top, v = r[k] - b[k] * d - bottom;
+        if (a[k] == 0.0) {
+          if (u > 0 || v < 0) hi = -INFINITY;
+          continue;
+        }
+        if (a[k] > 0) {
+          lo = fmax(lo, u / a[k]);
+          hi = fmin(hi, v / a[k]);
+        } else {
+          lo = fmax(lo, v / a[k]);
+          hi = fmin(hi, u / a[k]);
+        }
+      }
+      if (lo > hi) break;
+    }
+    if (side < 0)
+      *low = -(s - 1);
+    else
+      *high = s - 1;
+    if (s > BOUND_SPAN) result = 1;
+  }
+  free(r);
+  free(a);
+  free(b);
+  free(scratch);
+  return result;
+}
+
+static int bound_window(void *chan, void *track1, void *track2, double offset, long first, long last,
+                        double *errors, long *code_low, long *code_high) {
+  long n = last - first + 1, k, j;
+  double *q = malloc((size_t)n * sizeof(double)), *t1[2];
+  int *codes[2], r, result;
+  struct genie g;
+  for (r = 0; r < 2; r++) {
+    t1[r] = malloc((size_t)n * sizeof(double));
+    codes[r] = malloc((size_t)n * sizeof(int));
+    for (k = 0; k < n; k++) {
+      t1[r][k] = als_chan_clean(track1, r + 1, first + k);
+      codes[r][k] = als_chan_sample(chan, r + 1, first + k);
+    }
+  }
+
+  /* tone estimates */
+  for (k = 0; k < n; k++) q[k] = 16.0 * codes[1][k] - BOUND_CROSS * codes[0][k];
+  errors[0] = block_tone(q, n);
+  errors[3] = block_tone(q + BOUND_TRIM, n - 2 * BOUND_TRIM);
+  for (k = 0; k < n; k++) q[k] = 16.0 * codes[1][k];
+  errors[1] = block_tone(q, n);
+  for (k = 0; k < n; k++) q[k] = 16.0 * als_chan_clean(chan, 2, first + k) - BOUND_CROSS * als_chan_clean(chan, 1, first + k);
+  errors[2] = block_tone(q, n);
+  errors[4] = block_tone(q + BOUND_TRIM, n - 2 * BOUND_TRIM);
+  for (k = 0; k < n; k++) q[k] = codes[1][k] - t1[1][k];
+  errors[5] = block_tone(q, n);
+
+  /* genie fit, and the cells of the codes around the truth */
+  g.track2 = track2;
+  g.first = first;
+  g.n = n;
+  g.xtalk = als_chan_get(chan, "xtalk");
+  g.track1[0] = t1[0];
+  g.track1[1] = t1[1];
+  g.codes[0] = codes[0];
+  g.codes[1] = codes[1];
+  j = (long)floor(((double)(first + last) / 2 - als_chan_get(chan, "t2_phase")) / (1.0 - offset));
+  g.centre_bit = j;
+  errors[6] = genie_fit(&g);
+  result = code_interval(&g, als_chan_t2_instant(chan, j), offset, code_low, code_high);
+  errors[7] = 0.5 * (*code_low + *code_high) / BOUND_UNIT + offset;
+  for (k = 0; k < BOUND_ESTIMATES; k++) errors[k] = (errors[k] - offset) * BOUND_UNIT;
+
+  free(q);
+  for (r = 0; r < 2; r++) {
+    free(t1[r]);
+    free(codes[r]);
+  }
+  return result;
+}
+
+static int run_freq_bound(int argc, char **argv) {
+  double worst[2][BOUND_ESTIMATES] = {{0}}, square[2][BOUND_ESTIMATES] = {{0}};
+  long within[2][BOUND_ESTIMATES][3] = {{{0}}}, reads = 0, widest[2] = {0, 0};
+  const double limits[3] = {114, 205, 560};
+  int a, w, e, i, result = 0;
+  for (a = 0; a < argc; a++) {
+    int seed, start, delay, t1_alt, t;
+    double offset;
+    void *chan, *track[2];
+    long b;
+    if (sscanf(argv[a], "%d:%lf:%d:%d:%d", &seed, &offset, &start, &delay, &t1_alt) != 5) return 2;
+    chan = late_channel(seed, offset, delay, t1_alt);
+
+    /* one channel per track holding only that track's bits */
+    for (t = 0; t < 2; t++) {
+      track[t] = als_chan_create(seed);
+      als_chan_set(track[t], "noiseless", 1.0);
+      als_chan_set(track[t], "t2_offset", offset);
+      als_chan_set(track[t], "t2_phase", als_chan_get(chan, "t2_phase"));
+      for (b = 0; b < als_chan_bit_count(chan, t + 1); b++) als_chan_write_bit(track[t], t + 1, als_chan_bit(chan, t + 1, b));
+    }
+
+    for (w = 0; w < 2; w++) {
+      long first = w ? (long)ceil(als_chan_t2_instant(chan, delay)) : (long)(start & ~1);
+      long last = (long)floor(als_chan_t2_instant(chan, delay + PREAMBLE - 1));
+      double errors[BOUND_ESTIMATES];
+      long low = 0, high = 0;
+      int status = bound_window(chan, track[0], track[1], offset, first, last, errors, &low, &high);
+      if (status < 0) {
+        printf("seed %d: the genie model misses a code cell at the true phase\n", seed);
+        result = 1;
+      }
+      if (status > 0) {
+        printf("seed %d: the code cells leave the offset open beyond %d units\n", seed, BOUND_SPAN);
+        result = 1;
+      }
+      printf("seed %2d offset %+.0e start %3d delay %3d track 1 %-6s %s samples %4ld to %4ld (%3ld), tau %.3f to %.3f:",
+             seed, offset, start, delay, t1_alt ? "1010" : "random", w ? "preamble" : "read    ", first, last,
+             last - first + 1, als_chan_true_tau(chan, first), als_chan_true_tau(chan, last));
+      for (e = 0; e < BOUND_ESTIMATES; e++) printf(" %+7.1f", errors[e]);
+      printf(" (codes %+ld to %+ld)\n", low, high);
+      for (e = 0; e < BOUND_ESTIMATES; e++) {
+        double m = e == BOUND_ESTIMATES - 1 ? fmax(-low, high) : fabs(errors[e]);
+        if (m > worst[w][e]) worst[w][e] = m;
+        square[w][e] += m * m;
+        for (i = 0; i < 3; i++) within[w][e][i] += m <= limits[i];
+      }
+      if (high - low > widest[w]) widest[w] = high - low;
+    }
+    reads++;
+    fflush(stdout);
+    for (t = 0; t < 2; t++) als_chan_free(track[t]);
+    als_chan_free(chan);
+  }
+  if (!reads) return 2;
+  for (w = 0; w < 2; w++)
+    for (e = 0; e < BOUND_ESTIMATES; e++)
+      printf("%s window, %-19s worst %7.1f, rms %7.1f, within 114/205/560: %2ld %2ld %2ld of %ld\n",
+             w ? "preamble" : "read", bound_names[e], worst[w][e], sqrt(square[w][e] / reads), within[w][e][0],
+             within[w][e][1], within[w][e][2], reads);
+  printf("codes: the worst figure is the farthest offset from the truth that fits every code; the widest interval is "
+         "%ld units on the read window and %ld on the preamble window\n", widest[0], widest[1]);
   return result;
 }
 
@@ -1731,6 +2041,7 @@ int main(int argc, char **argv) {
                     "       run_twin alltrans bank-file nn-bank-file nn-file seed:runs-track[:offset] ... |\n"
                     "       run_twin loop-freq bank-file sectors seed:offset ... |\n"
                     "       run_twin loop-late bank-file seed:offset:start:delay:track-1-1010|gain:seed:offset ... |\n"
+                    "       run_twin freq-bound seed:offset:start:delay:track-1-1010 ... |\n"
                     "       run_twin loop-lock bank-file sectors seed:offset ... |\n"
                     "       run_twin loop-hangup bank-file start|reacq first-seed seeds offset error [reg=a:v] |\n"
                     "       run_twin lms bank-file nn-bank-file seed:random ... |\n"
@@ -1744,6 +2055,7 @@ int main(int argc, char **argv) {
   if (!strcmp(argv[1], "alltrans")) return argc < 6 ? 2 : run_alltrans(argc - 2, argv + 2);
   if (!strcmp(argv[1], "loop-freq")) return argc < 5 ? 2 : run_loop_freq(argc - 2, argv + 2);
   if (!strcmp(argv[1], "loop-late")) return argc < 4 ? 2 : run_loop_late(argc - 2, argv + 2);
+  if (!strcmp(argv[1], "freq-bound")) return run_freq_bound(argc - 2, argv + 2);
   if (!strcmp(argv[1], "loop-lock")) return argc < 5 ? 2 : run_loop_lock(argc - 2, argv + 2);
   if (!strcmp(argv[1], "loop-hangup")) return argc < 8 ? 2 : run_loop_hangup(argc - 2, argv + 2);
   if (!strcmp(argv[1], "lms")) return argc < 5 ? 2 : run_lms(argc - 2, argv + 2);

@@ -63,6 +63,7 @@ header `sw/als_regs.h`.
 | `make netlist-test`, `make netlist-reset` | a unit's synthesized netlist in place of its RTL in one top-level test, and a netlist from X in Icarus with every control output checked after reset, outside `ci` |
 | `make twin-loop`, `make twin-ber` | loop and BER figures of the double-precision twin |
 | `make twin-alltrans`, `make loop-freq`, `make lms-alltrans`, `make loop-lock`, `make loop-hangup`, `make loop-gains`, `make loop-late` | the model against the twin on the true phase for 1010 patterns, the loop integrator at every preamble end and data field, LMS updates on 1010 data, the `make lock` figures on the model, lock from phase errors around half a bit on the model, the `make lock` figures and half-bit lock at the corners of the loop gain ranges on the model, 7,000-cycle zero-noise reads with 1010 on track 2 that start late in the preamble |
+| `make freq-bound` | the track-2 offset that estimators outside the model read from the samples of the `loop-late` reads |
 | `make loop-burst` | the burst hold on the model: tracking errors, their decaying sums and the holds on the reads of `make lock` and `make ber`, the read of `wrap_noise_burst` on ten seeds with bursts of sigma 10 and 40, and the `lock_loss` reads |
 
 Generated inputs are committed with their generator: `dv/tests/cases/bank_default.txt` (FIR start
@@ -154,18 +155,17 @@ of a read only.
 
 ## Known issues
 
-- Zero-noise 1010 data on track 2 is decided wrong where the loop coasts off the true phase, which a
-  release may not carry. A 1010 field gives the loop no timing error, so it coasts on its integrator.
-  From `I = 0` at a read start the acquisition interval and the fast gear take only part of the offset into
-  the integrator by the mark, and the sync mark's tracking errors move it further in the fast gear (on
-  `all_transition` -119 units of 2^-24 bit per bit at the preamble end, +81 at the first data bit, +221 at
-  bit 64, against the 114 that a full 1010 field needs). The frequency hold carries the first field's value
-  into the second. `make loop-freq` fails on the 1010 fields, and `make loop-late` (24 zero-noise reads of
-  7,000 cycles that start 300 to 512 bits before track 1's mark, 1010 on track 2 from data bit 0) fails on
-  13 of them at plus or minus 2x10^-4 with the integrator 15 to 1,603 units off at data bit 0, and by hand
-  on 20 of 24 at plus or minus 5x10^-4. Every track-1 bit is right on these reads, and the twin on the
-  true phase decides every bit right. The known failures waive only the track-2 counts, so every other
-  check of these tests must pass and a higher count fails:
+- Zero-noise 1010 data on track 2 is decided wrong where the loop coasts off the true phase, which a release
+  may not carry. A 1010 field gives the loop no timing error, so it coasts on its integrator, and a full
+  field of 36,864 bits needs the integrator within 114 units of 2^-24 bit per bit of the offset as it
+  begins. From `I = 0` at a read start, the acquisition interval and the tracked part of the preamble take
+  only part of the offset into the integrator before track 2's preamble ends, and the frequency hold carries
+  the first field's value into the second. `make loop-freq` fails on the 1010 fields, and `make loop-late`
+  (24 zero-noise reads of 7,000 cycles that start 300 to 512 bits before track 1's mark, 1010 on track 2
+  from data bit 0) fails on 13 of them at plus or minus 2x10^-4, with the integrator 15 to 1,603 units off
+  at data bit 0 (946 RMS), and on 20 of 24 at plus or minus 5x10^-4 (run by hand). Every track-1 bit is
+  right on these reads, and the twin on the true phase decides every bit right. The known failures waive
+  only the track-2 counts, so every other check of these tests must pass and a higher count fails:
 
   - `all_transition` (two sectors of 1010 on both tracks at +2x10^-4): pass 1 decides 0 and 576 track-2
     bits of the two sectors wrong and the port 128 and 1,092 (`t2_1010_wrong=0/576/128/1092`). The 128
@@ -179,13 +179,19 @@ of a read only.
     of 0.163 to 0.342 bit, outside the band in which the architecture manual excuses them
     (`t2_late_wrong=608/608/608`). `alltrans_late_pos`, the same read at +2x10^-4, passes.
 
-  Model runs outside the make targets found no mend. Higher tracking gains for the first 32 to 128 errors,
-  GEAR_LEN 16 to 128 with TRK_KI2 5 or 0, ACQ_KI 0 or 5, TRK_KI 3 and TRK_KP 10 left as many `loop-late`
-  reads wrong or more. A frequency estimate from two preamble tone blocks with a 12-step angle, loaded
-  into the integrator once per read, left 14 of 24 wrong: each block's phase was off by 0.014 bit RMS at
-  zero noise, mostly from the third harmonic of the 1100 preamble folding onto the tone at one sample per
-  bit, and a phase step inside the preamble was read as a frequency error of up to 17,600 units. A
-  correction of the integrator by the tone kick was removed earlier (design review N1, N2).
+  The reader codes of such a read do not give the frequency to 114 units to an estimator that does not know
+  the channel response (`make freq-bound`, over the samples from the read start to track 2's preamble end).
+  A quarter-rate tone estimate on the codes of both readers is 1,020 units off at worst and 516 RMS, with 6
+  of 24 reads within 114 units, and 905 at worst over the whole 512-bit preamble. A least-squares fit of the
+  channel with every parameter known except track 2's phase and offset is 511 units off at worst, with 9 of
+  24 within 114. On unquantized samples, with 8 samples dropped at each end of the window, the tone estimate
+  is within 48 units, so the 7-bit codes are the main term: at zero noise their rounding error repeats every
+  four samples and changes only as the relative phase drifts, so it does not average out. The same rounding
+  makes the tracking error step by several units at a constant phase error, and in model runs outside the
+  make targets a faster pull-in followed the steps (higher fast-gear gains left 19 to 24 of the 24 reads
+  wrong). Only the code cells of a channel known exactly narrow the offset to 50 units. A mend therefore
+  needs the frequency from outside that window, for example a start value of the integrator that firmware
+  takes from an earlier read, or a timing error for all-transition runs, and the block has neither.
 - The test channel cannot represent a head with T50 near one bit and crosstalk of track 2 into reader 1
   below 0.06 with that of track 1 into reader 2 at 0.2 to 0.3, because it has one crosstalk factor for
   both readers. `alltrans_late_neg` and `alltrans_late_pos` therefore run on the default channel (pw50 of
