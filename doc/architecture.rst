@@ -755,15 +755,6 @@ of a read was not locked within 400 bits. The tracking errors of the preamble's 
 applied 16 cycles late, still in the fast gear, so a 1010 field coasts on the value of ``I`` some 64 bits
 into the field rather than on its value at the first bit.
 
-The samples of the first preamble also limit any other estimate of the frequency. At zero noise the
-rounding error of the 7-bit reader codes repeats with the preamble's period of four bits and changes only
-as the relative phase drifts, so it does not average out within a preamble, and it makes the tracking error
-step by several units at a constant phase error. Over the samples from a read start 300 to 512 bits before
-track 1's mark to the end of track 2's preamble, a quarter-rate tone estimate on the codes of both readers
-is up to 1,020 units off and a least-squares fit of the channel with every parameter known but track 2's
-phase and offset up to 511 units (``make freq-bound``, on the reads of ``make loop-late``). The same tone
-estimate on unquantized samples, with eight samples dropped at each end of the window, is within 48 units.
-
 Later preambles are taken on a locked loop, so their intervals hold the frequency (section Acquisition
 intervals). After a tracked data field ``I`` then keeps the slow gear's value into the next field. After a
 field that coasted, the kick corrects the phase that the coast gathered and ``I`` keeps the value that the
@@ -824,6 +815,35 @@ on the reads with 1010 on track 2, against +332 to +409 units without the hold. 
 preamble leaves ``I`` twice as far off, there is no kick, and the hold keeps the first field's value into
 the second field. At the end of a data field ``I`` is within the bound on all 72 sectors, so a 1010 run
 that begins late in a long data field can coast through 36,864 bits.
+
+Estimators other than the loop do little better on the samples of a short first preamble. At zero noise
+the rounding error of the 7-bit reader codes repeats with the preamble's period of four bits and changes
+only as the relative phase drifts, and it does not average out within a preamble. ``make freq-bound``
+estimates the offset outside the model from the samples of the reads of ``make loop-late`` in three ways.
+The tone estimate demodulates ``16 x2 - 4 x1`` at a quarter of the sample rate in blocks of 32 samples,
+with 8 samples dropped at each end of the window, and fits a line to the block phases. The channel fit
+knows every parameter of the channel except track 2's phase and offset and fits them to the codes of
+both readers by least squares. Errors are in units of 2^-24 bit per bit, over 24 reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - estimate
+     - read start to preamble end
+     - track 2's whole preamble
+   * - tone estimate on the reader codes
+     - 780 worst, 385 RMS, 9 reads within 114
+     - 905 worst, 316 RMS, 9 reads within 114
+   * - tone estimate on unquantized samples
+     - 48 worst, 32 RMS, 24 reads within 114
+     - 50 worst, 32 RMS, 24 reads within 114
+   * - channel fit to the reader codes
+     - 511 worst, 245 RMS, 9 reads within 114
+     - 542 worst, 176 RMS, 15 reads within 114
+
+The offsets at which some phase of the known channel reproduces every code lie within 50 units of the
+true offset on every read. The samples therefore hold the frequency, but neither estimate on the codes
+reaches it.
 
 A long run lets the phase error of the coasting loop grow past half a bit, after which the decisions follow the shifted copy of the pattern. The
 acquisition interval of the next preamble pulls the loop in again. A run also leaves the lock count

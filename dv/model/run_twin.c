@@ -1423,6 +1423,7 @@ static int bound_window(void *chan, void *track1, void *track2, double offset, l
 static int run_freq_bound(int argc, char **argv) {
   double worst[2][BOUND_ESTIMATES] = {{0}}, square[2][BOUND_ESTIMATES] = {{0}};
   long within[2][BOUND_ESTIMATES][3] = {{{0}}}, reads = 0, widest[2] = {0, 0};
+  /* a quarter bit and 0.45 bit over a 36,864-bit field, 0.45 bit over a loop-late read */
   const double limits[3] = {114, 205, 560};
   int a, w, e, i, result = 0;
   for (a = 0; a < argc; a++) {
@@ -1463,6 +1464,11 @@ static int run_freq_bound(int argc, char **argv) {
       printf(" (codes %+ld to %+ld)\n", low, high);
       for (e = 0; e < BOUND_ESTIMATES; e++) {
         double m = e == BOUND_ESTIMATES - 1 ? fmax(-low, high) : fabs(errors[e]);
+        if (isnan(m)) {
+          printf("seed %d: %s gives no estimate\n", seed, bound_names[e]);
+          result = 1;
+          continue;
+        }
         if (m > worst[w][e]) worst[w][e] = m;
         square[w][e] += m * m;
         for (i = 0; i < 3; i++) within[w][e][i] += m <= limits[i];

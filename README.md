@@ -157,15 +157,17 @@ of a read only.
 
 - Zero-noise 1010 data on track 2 is decided wrong where the loop coasts off the true phase, which a release
   may not carry. A 1010 field gives the loop no timing error, so it coasts on its integrator, and a full
-  field of 36,864 bits needs the integrator within 114 units of 2^-24 bit per bit of the offset as it
-  begins. From `I = 0` at a read start, the acquisition interval and the tracked part of the preamble take
-  only part of the offset into the integrator before track 2's preamble ends, and the frequency hold carries
-  the first field's value into the second. `make loop-freq` fails on the 1010 fields, and `make loop-late`
-  (24 zero-noise reads of 7,000 cycles that start 300 to 512 bits before track 1's mark, 1010 on track 2
-  from data bit 0) fails on 13 of them at plus or minus 2x10^-4, with the integrator 15 to 1,603 units off
-  at data bit 0 (946 RMS), and on 20 of 24 at plus or minus 5x10^-4 (run by hand). Every track-1 bit is
-  right on these reads, and the twin on the true phase decides every bit right. The known failures waive
-  only the track-2 counts, so every other check of these tests must pass and a higher count fails:
+  field of 36,864 bits stays within a quarter bit of the true phase only when the integrator is within 114
+  units of 2^-24 bit per bit of the offset as the field begins. From `I = 0` at a read start, the
+  acquisition interval and the tracked part of the preamble take only part of the offset into the integrator
+  before track 2's preamble ends, and the frequency hold carries the first field's value into the second.
+  `make loop-freq` fails on the 1010 fields, and `make loop-late` (24 zero-noise reads of 7,000 cycles that
+  start 300 to 512 bits before track 1's mark, 1010 on track 2 from data bit 0) fails on 13 of them at plus
+  or minus 2x10^-4. On those 13 the integrator is 643 to 1,603 units off at data bit 0, and over all 24 it
+  is 946 units RMS off there (computed from the per-read lines). At plus or minus 5x10^-4, run by hand, 20
+  of 24 fail. Every track-1 bit is right on these reads, and the twin on the true phase decides every bit
+  right. The known failures waive only the track-2 counts, so every other check of these tests must pass and
+  a higher count fails:
 
   - `all_transition` (two sectors of 1010 on both tracks at +2x10^-4): pass 1 decides 0 and 576 track-2
     bits of the two sectors wrong and the port 128 and 1,092 (`t2_1010_wrong=0/576/128/1092`). The 128
@@ -179,19 +181,15 @@ of a read only.
     of 0.163 to 0.342 bit, outside the band in which the architecture manual excuses them
     (`t2_late_wrong=608/608/608`). `alltrans_late_pos`, the same read at +2x10^-4, passes.
 
-  The reader codes of such a read do not give the frequency to 114 units to an estimator that does not know
-  the channel response (`make freq-bound`, over the samples from the read start to track 2's preamble end).
-  A quarter-rate tone estimate on the codes of both readers is 1,020 units off at worst and 516 RMS, with 6
-  of 24 reads within 114 units, and 905 at worst over the whole 512-bit preamble. A least-squares fit of the
-  channel with every parameter known except track 2's phase and offset is 511 units off at worst, with 9 of
-  24 within 114. On unquantized samples, with 8 samples dropped at each end of the window, the tone estimate
-  is within 48 units, so the 7-bit codes are the main term: at zero noise their rounding error repeats every
-  four samples and changes only as the relative phase drifts, so it does not average out. The same rounding
-  makes the tracking error step by several units at a constant phase error, and in model runs outside the
-  make targets a faster pull-in followed the steps (higher fast-gear gains left 19 to 24 of the 24 reads
-  wrong). Only the code cells of a channel known exactly narrow the offset to 50 units. A mend therefore
-  needs the frequency from outside that window, for example a start value of the integrator that firmware
-  takes from an earlier read, or a timing error for all-transition runs, and the block has neither.
+  Neither the loop nor the estimators of `make freq-bound` get the offset to 114 units from the samples of
+  such a read (architecture manual, section Data without timing information). A tone estimate on the reader
+  codes is up to 780 units off and a least-squares fit of the known channel up to 511, because at zero noise
+  the rounding of the 7-bit codes does not average out within a preamble. In model runs outside the make
+  targets, a tone-phase fit over the tracked preamble and the mean loop word over it were 933 units RMS or
+  more off, and finer tracking-error arithmetic, filtered or decaying-gain integrators and higher fast-gear
+  gains left 12 to 24 of the 24 reads wrong. A mend needs a better estimate from the samples than these, or
+  the frequency from outside the read, for example a start value of the integrator taken from an earlier
+  read. The block has neither.
 - The test channel cannot represent a head with T50 near one bit and crosstalk of track 2 into reader 1
   below 0.06 with that of track 1 into reader 2 at 0.2 to 0.3, because it has one crosstalk factor for
   both readers. `alltrans_late_neg` and `alltrans_late_pos` therefore run on the default channel (pw50 of
