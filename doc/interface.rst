@@ -708,17 +708,19 @@ the intake register of the samples concerned.
      - signals
      - meaning
    * - als_eq to als_itr
-     - eq_x1, eq_x2 (2 x 7), eq_rd, eq_sor
-     - intake samples with absent ones zeroed, read flag, first cycle of a read
+     - eq_x1, eq_x2 (2 x 7), eq_xrd, eq_xsor, eq_xbank
+     - intake samples with absent ones zeroed, read flag, first cycle of a read, weight bank of the read
    * - als_itr to als_eq
      - itr_kind (2 x 2), itr_bin (2 x 4), itr_r1, itr_r2 (3 x 8), itr_rd, itr_sor
      - per track-1 lane: 0 normal, 1 track-2 slip then normal, 2 track-1 slip; interpolated samples in
        time order in lanes 0 up
    * - als_eq to als_frm
-     - eq_y1 (2 x 8), eq_y2 (3 x 8), eq_kind, eq_bin, eq_rd, eq_sor, eq_bank
+     - eq_y1 (2 x 8), eq_y2 (3 x 8), eq_kind, eq_bin, eq_rd, eq_sor_next, eq_bank
      - equalized samples ``y1[n]``, ``y1[n+1]`` and the cycle's track-2 samples in lanes 0 up, with the
        loop's kind and bin of track-1 bits ``n`` and ``n + 1``, ``ALS_FRONT_LAT`` after intake. als_frm
-       delays the kinds and bins by the five samples of the equalizer delay.
+       delays the kinds and bins by the five samples of the equalizer delay. eq_sor_next is high in the
+       cycle before the first cycle of a read reaches als_frm, which takes the read start from a register
+       of its own.
    * - als_frm to als_eq
      - frm_dec1 (2), frm_dec1_vld
      - track-1 early decisions, ``ALS_FRM_DEC_LAT`` after the samples reach als_frm

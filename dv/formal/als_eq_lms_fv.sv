@@ -78,7 +78,7 @@ module als_eq_lms_fv (
       .eq_kind_o       (),
       .eq_bin_o        (),
       .eq_rd_o         (),
-      .eq_sor_o        (),
+      .eq_sor_next_o   (),
       .eq_bank_o       (),
       .frm_dec1_i      (dec1),
       .frm_dec1_vld_i  (dec1_vld),

@@ -11,7 +11,7 @@ module als_eq_sva (
     input logic [ 23:0] eq_y2_o,
     input logic [  3:0] eq_kind_o,
     input logic         eq_rd_o,
-    input logic         eq_sor_o,
+    input logic         eq_sor_next_o,
     input logic         eq_bank_o,
     input logic         frm_dec1_vld_i,
     input logic         frm_lms_vld_i,
@@ -106,12 +106,12 @@ module als_eq_sva (
   assert property (itr_rd_i |-> itr_bank_i == bank_hist[ITR_DLY-1]);
 
   a_front_flags :
-  assert property (eq_rd_o == rd_hist[FRONT_DLY-1] && eq_sor_o == sor_hist[FRONT_DLY-1] &&
+  assert property (eq_rd_o == rd_hist[FRONT_DLY-1] && eq_sor_next_o == sor_hist[FRONT_DLY-2] &&
                    (!eq_rd_o || eq_bank_o == bank_hist[FRONT_DLY-1]));
 
-  // start of a read at the timing-error stage
+  // start of a read one cycle ahead of the timing-error stage
   a_te_inputs :
-  assert property (eq_sor_o == (eq_rd_o && !rd_hist[FRONT_DLY]));
+  assert property (eq_sor_next_o == (rd_hist[FRONT_DLY-2] && !eq_rd_o));
 
   a_dec_valid :
   assert property (frm_dec1_vld_i == rd_hist[FRONT_DLY+DEC_DLY-1]);
@@ -206,7 +206,7 @@ bind als_eq als_eq_sva u_als_eq_sva (
     .eq_y2_o(eq_y2_o),
     .eq_kind_o(eq_kind_o),
     .eq_rd_o(eq_rd_o),
-    .eq_sor_o(eq_sor_o),
+    .eq_sor_next_o(eq_sor_next_o),
     .eq_bank_o(eq_bank_o),
     .frm_dec1_vld_i(frm_dec1_vld_i),
     .frm_lms_vld_i(frm_lms_vld_i),

@@ -81,6 +81,19 @@ module als_frm_sva (
     al1_push = int'(frm_step_vld_o[0]) + int'(frm_step_vld_o[1]);
   end
 
+  // the local read start is the first cycle of the read flag
+  logic rd_prev_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_prev_q <= 1'b0;
+    end else begin
+      rd_prev_q <= eq_rd_i;
+    end
+  end
+
+  a_sor_first_cycle :
+  assert property (eq_sor_i == (eq_rd_i && !rd_prev_q));
+
   // track-2 samples stay within one place of the steps of bits n-5 on, because slips are 64 bits apart
   a_cross_lead_range :
   assert property (cross_lead != 2'b10);
@@ -573,7 +586,7 @@ bind als_frm als_frm_sva u_als_frm_sva (
     .eq_rd_i       (eq_rd_i),
     .eq_kind_i     (eq_kind_i),
     .eq_bin_i      (eq_bin_i),
-    .eq_sor_i      (eq_sor_i),
+    .eq_sor_i      (sor_q),
     .eq_y1_i       (eq_y1_i),
     .kd1_valid_i   (kd1_valid_i),
     .kd1_ready_o   (kd1_ready_o),

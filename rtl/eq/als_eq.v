@@ -46,7 +46,7 @@ module als_eq (
     output wire [ 3:0] eq_kind_o,
     output wire [ 7:0] eq_bin_o,
     output wire        eq_rd_o,
-    output wire        eq_sor_o,
+    output wire        eq_sor_next_o,
     output wire        eq_bank_o,
 
     // decisions and lms errors
@@ -293,9 +293,9 @@ module als_eq (
   wire [2:0] eq_count_s11 = {1'b0, eq_count0_s11} + {1'b0, eq_count1_s11};
 
   assign eq_kind_o = eq_flag_s12[3:0];
-  assign eq_bin_o  = eq_flag_s12[11:4];
-  assign eq_rd_o   = eq_flag_s12[12];
-  assign eq_sor_o  = eq_flag_s12[13];
+  assign eq_bin_o = eq_flag_s12[11:4];
+  assign eq_rd_o = eq_flag_s12[12];
+  assign eq_sor_next_o = eq_flag_q[(ALS_FIR_LAT-2)*FLAG_W+13];
   assign eq_bank_o = eq_flag_s12[14];
 
   // y1 from the raw streams
@@ -376,7 +376,7 @@ module als_eq (
       .rst_n         (rst_n),
       .y1_s12_i      (eq_y1_o),
       .rd_s12_i      (eq_rd_o),
-      .sor_s12_i     (eq_sor_o),
+      .sor_s12_i     (eq_flag_s12[13]),
       .bank_s12_i    (eq_bank_o),
       .csr_tgt0_i    (csr_tgt0_i),
       .csr_tgt1_i    (csr_tgt1_i),

@@ -7,7 +7,7 @@ module als_frm (
     input wire [ 3:0] eq_kind_i,
     input wire [ 7:0] eq_bin_i,
     input wire        eq_rd_i,
-    input wire        eq_sor_i,
+    input wire        eq_sor_next_i,
     input wire        eq_bank_i,
 
     input wire [ 9:0] csr_pre_det_i,
@@ -110,6 +110,18 @@ module als_frm (
     end
   endfunction
 
+  // read start from a register of this unit, because it selects the start values ahead of the weight
+  // multipliers and the candidate picks
+  reg sor_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sor_q <= 1'b0;
+    end else begin
+      sor_q <= eq_sor_next_i;
+    end
+  end
+
   // intake and early decisions
   reg [ALS_STAMP_W-1:0] cycle_q;
   reg [ALS_Y_W-1:0] y1_last_q;
@@ -121,7 +133,7 @@ module als_frm (
       csr_tgt0_i[ALS_TGT_F1_LSB+:ALS_TGT_W];
   wire [2:0] y2_num = {1'b0, samples_of(eq_kind_i[1:0])} + {1'b0, samples_of(eq_kind_i[3:2])};
   wire [2:0] y2_vld = prefix3(y2_num);
-  wire [1:0] phase = eq_sor_i ? 2'd0 : phase_q;
+  wire [1:0] phase = sor_q ? 2'd0 : phase_q;
   wire [3:0] kind_in = {kind_of(eq_kind_i[3:2]), kind_of(eq_kind_i[1:0])};
 
   // loop decisions through the equalizer delay of five samples
@@ -133,12 +145,12 @@ module als_frm (
   reg [7:0] bin_p1_q;
   reg [7:0] bin_p2_q;
   reg [3:0] bin_p3_q;
-  wire [3:0] kind_p1 = eq_sor_i ? {2{KIND_PRE}} : kind_p1_q;
-  wire [3:0] kind_p2 = eq_sor_i ? {2{KIND_PRE}} : kind_p2_q;
-  wire [1:0] kind_p3 = eq_sor_i ? KIND_PRE : kind_p3_q;
-  wire [7:0] bin_p1 = eq_sor_i ? {2{BIN_PRE}} : bin_p1_q;
-  wire [7:0] bin_p2 = eq_sor_i ? {2{BIN_PRE}} : bin_p2_q;
-  wire [3:0] bin_p3 = eq_sor_i ? BIN_PRE : bin_p3_q;
+  wire [3:0] kind_p1 = sor_q ? {2{KIND_PRE}} : kind_p1_q;
+  wire [3:0] kind_p2 = sor_q ? {2{KIND_PRE}} : kind_p2_q;
+  wire [1:0] kind_p3 = sor_q ? KIND_PRE : kind_p3_q;
+  wire [7:0] bin_p1 = sor_q ? {2{BIN_PRE}} : bin_p1_q;
+  wire [7:0] bin_p2 = sor_q ? {2{BIN_PRE}} : bin_p2_q;
+  wire [3:0] bin_p3 = sor_q ? BIN_PRE : bin_p3_q;
   wire [3:0] step_kind = {kind_p2[1:0], kind_p3};
   wire [7:0] step_bin = {bin_p2[3:0], bin_p3};
   wire noslip = {kind_in, kind_p1, kind_p2[3:2]} == 10'd0;
@@ -172,7 +184,7 @@ module als_frm (
       .clk     (clk),
       .rst_n   (rst_n),
       .rd_i    (eq_rd_i),
-      .sor_i   (eq_sor_i),
+      .sor_i   (sor_q),
       .vld_i   (2'b11),
       .y_i     (eq_y1_i),
       .tap_i   (g1_in),
@@ -185,7 +197,7 @@ module als_frm (
       .clk         (clk),
       .rst_n       (rst_n),
       .rd_i        (eq_rd_i),
-      .sor_i       (eq_sor_i),
+      .sor_i       (sor_q),
       .bank_i      (eq_bank_i),
       .vld_i       (y2_vld),
       .y_i         (eq_y2_i),
@@ -237,7 +249,7 @@ module als_frm (
         phase_q   <= phase + 1'b1;
       end
       rd_s1_q <= eq_rd_i;
-      sor_s1_q <= eq_sor_i && eq_rd_i;
+      sor_s1_q <= sor_q && eq_rd_i;
       bank_s1_q <= eq_bank_i;
       kind_s1_q <= step_kind;
       bin_s1_q <= step_bin;
@@ -245,7 +257,7 @@ module als_frm (
       y1_s1_q <= eq_y1_i;
       y2_s1_q <= eq_y2_i;
       vld2_s1_q <= eq_rd_i ? y2_vld : 3'd0;
-      y1_prev_s1_q <= eq_sor_i ? {ALS_Y_W{1'b0}} : y1_last_q;
+      y1_prev_s1_q <= sor_q ? {ALS_Y_W{1'b0}} : y1_last_q;
       stamp_s1_q <= cycle_q - ALS_FRONT_LAT[ALS_STAMP_W-1:0];
       phase_s1_q <= phase;
     end

@@ -118,7 +118,7 @@ module als_top (
   wire [3:0] eq_kind;
   wire [7:0] eq_bin;
   wire eq_rd;
-  wire eq_sor;
+  wire eq_sor_next;
   wire eq_bank;
   wire [1:0] frm_dec1;
   wire frm_dec1_vld;
@@ -317,7 +317,7 @@ module als_top (
       .eq_kind_o       (eq_kind),
       .eq_bin_o        (eq_bin),
       .eq_rd_o         (eq_rd),
-      .eq_sor_o        (eq_sor),
+      .eq_sor_next_o   (eq_sor_next),
       .eq_bank_o       (eq_bank),
       .frm_dec1_i      (frm_dec1),
       .frm_dec1_vld_i  (frm_dec1_vld),
@@ -384,7 +384,7 @@ module als_top (
       .eq_kind_i     (eq_kind),
       .eq_bin_i      (eq_bin),
       .eq_rd_i       (eq_rd),
-      .eq_sor_i      (eq_sor),
+      .eq_sor_next_i (eq_sor_next),
       .eq_bank_i     (eq_bank),
       .csr_pre_det_i (csr_pre_det),
       .csr_sync_win_i(csr_sync_win),
