@@ -67,12 +67,18 @@
       int model_drop;
       int rtl_drop;
       model_drop = als_mdl_kd_drop(model, 2);
+`ifdef ALS_GATES_FRM
+      $fatal(1, "the discard counts are not visible in a netlist of als_frm");
+`else
       rtl_drop = int'(dut.u_frm.u_kd2.drop_q);
+`endif
       if (int'(dut.u_frm.frm_miss2_o) == 2) miss_slip_double++;
       if (int'(dut.u_frm.frm_miss2_o) == 1) miss_slip_single++;
       if (rtl_drop < miss_slip_last_drop && !miss_slip_last_end) miss_slip_drop_fell = 1;
       miss_slip_last_drop = rtl_drop;
+`ifndef ALS_GATES_FRM
       miss_slip_last_end = dut.u_frm.u_kd2.end_s3_i === 1'b1;
+`endif
       if (rtl_drop > miss_slip_rtl_drop) miss_slip_rtl_drop = rtl_drop;
       if (model_drop > miss_slip_model_drop) miss_slip_model_drop = model_drop;
     end

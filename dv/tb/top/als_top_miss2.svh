@@ -217,8 +217,12 @@
       int first;
       int threes;
       threes = als_mdl_frame_cycles(model, 2, FRAME_CYCLE_THREE, first);
+`ifdef ALS_GATES_FRM
+      $fatal(1, "the discard counts are not visible in a netlist of als_frm");
+`else
       rtl_drop[1] = int'(dut.u_frm.u_kd1.drop_q);
       rtl_drop[2] = int'(dut.u_frm.u_kd2.drop_q);
+`endif
       for (int track = 1; track <= 2; track++) begin
         model_drop = als_mdl_kd_drop(model, track);
         note_value(miss2_rtl_drops[track], rtl_drop[track]);
