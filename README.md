@@ -119,7 +119,7 @@ bits with the written ones.
 | mutants, deliberate test bugs applied to copies | 32 rows: 23 killed, 7 proved equivalent (M18, M21, M22, M23, M30, M33, M35), 2 waived with reasons (M4, M27); M16 and M17 left the table with their lines | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of units alone (ports of a unit top at 200 ps), slow corner before placement | on the current RTL: als_itr 37,388 cells, 4,673.0 um2, +150.1 ps (worst path from the tracking error to the integrator term), als_frm 39,246 cells, 7,085.0 um2, +102.9 ps (worst path from eq_bank into the track-2 slicer chain), als_csr 45,158 cells, 12,587.4 um2, +818.2 ps, als_eq 112,338 cells, 14,343.3 um2, +267.5 ps; on earlier RTL: als_out 79,845 cells, 10,907.7 um2, +565.9 ps, als_out_stream 39,736 cells +697.7 ps, als_eq_fir at 8 bits 15,616 +546.0 ps, als_det_unit 97,602 +334.8 ps, als_det_llr 20,114 +575.6 ps, als_nnp 451,227 +530.8 ps, als_itr_nco alone with the slip guard +841.0 ps; one unit at a time, 2 min 36 s (als_csr) to 10 min 37 s (als_eq), yosys at most 575 MB peak | `make synth SYNTH_TOP=<unit>` |
 | synthesis of the full block with both passes and the noise predictor, before the capture SRAM and the split of the predictor's adder trees | 1,918,299 cells, 254,341 um2, worst setup slack +73.7 ps at the slow corner before placement, no negative slack; worst per unit: u_nnp +73.7 ps (product to adder-tree register), u_det2 +82.2 ps and u_det1 +87.2 ps (branch metric to ACS), u_eq +90.9 ps (LMS update), u_itr +109.8 ps (phase register), u_out +115.8 ps, u_frm +270.4 ps; 3 h 41 min on one core, 13.2 GB peak memory | `make synth` |
-| layout of sub-units by the stock flow at 1,739 ps, WC and BC with reset timing | on the final RTL: als_eq_fir (one of four track-2 FIRs, 8-bit samples, 15,642 cells, 1,947.2 um2): setup +558.9 / +1,097.5 ps, hold +32.6 / +25.4 ps, no reset pins; als_det_llr (the LLR stage of a pass, 7-bit tag, 21,837 cells, 2,613.9 um2): setup +306.7 / +947.5 ps, hold +42.4 / +26.8 ps, recovery +1,458.8 / +1,517.3 ps, removal +44.9 / +32.0 ps on 60 reset pins; 1 h 13 min and 1 h 27 min with 3 cores, 5.1 and 6.8 GB peak; before the due-rule change and the spill flag of als_out_pack: als_out_scale (one of four, 800 cells): setup +576.0 / +1,106.8 ps, hold +32.8 / +39.7 ps; als_out_pack (one of two, 522 cells): setup +1,112.3 / +1,346.0 ps, hold +6.2 / +25.7 ps, recovery +1,440.4 / +1,498.7 ps, removal +21.8 / +33.3 ps; every net routed and 0 router DRC violations in all four | `make pnr PNR_TOP=als_eq_fir`, `als_det_llr`, `als_out_scale`, `als_out_pack` |
+| layout of units and sub-units by the stock flow at 1,739 ps, WC and BC with reset timing | on the current RTL: als_itr whole (38,676 cells, 4,814.8 um2 in a core of 11,669.8 um2): setup +1.3 / +851.2 ps, hold +57.6 / +23.4 ps, recovery +920.0 / +1,260.8 ps, removal +150.5 / +78.0 ps on 2,080 reset pins, 1 h 20 min with 3 cores, 10.7 GB peak; als_eq_fir (one of four track-2 FIRs, 8-bit samples, 15,642 cells, 1,947.2 um2): setup +558.9 / +1,097.5 ps, hold +32.6 / +25.4 ps, no reset pins; als_det_llr (the LLR stage of a pass, 7-bit tag, 21,837 cells, 2,613.9 um2): setup +306.7 / +947.5 ps, hold +42.4 / +26.8 ps, recovery +1,458.8 / +1,517.3 ps, removal +44.9 / +32.0 ps on 60 reset pins; 1 h 13 min and 1 h 27 min with 3 cores, 5.1 and 6.8 GB peak; before the due-rule change and the spill flag of als_out_pack: als_out_scale (one of four, 800 cells): setup +576.0 / +1,106.8 ps, hold +32.8 / +39.7 ps; als_out_pack (one of two, 522 cells): setup +1,112.3 / +1,346.0 ps, hold +6.2 / +25.7 ps, recovery +1,440.4 / +1,498.7 ps, removal +21.8 / +33.3 ps; every net routed and 0 router DRC violations in all four | `make pnr PNR_TOP=als_itr`, `als_eq_fir`, `als_det_llr`, `als_out_scale`, `als_out_pack` |
 | unit netlists in the top level | on the current RTL the synthesized netlists of als_itr (`reads`), als_frm (`reads`), als_csr (`regs`) and als_eq (`reads`), each in place of its RTL, pass; on commit 1f064c8 that of als_out (`zero_noise`) passed | `make netlist-test` |
 | unit netlists from X, on the same RTL | als_out, als_itr, als_frm, als_csr and als_eq netlists in Icarus with the RTL of the other units, every register from X: the nine control outputs and both streams' tkeep known from the second reset cycle to 400 cycles after the release | `make netlist-reset` |
 | full `.ci/run` on a clean clone with an empty HOME | lint, test (67 top-level tests, 64 pass, 3 known failures; test-itr, test-det, test-nnp, test-csr, test-chan and test-model pass), elab, formal (9 of 9 proved or reached), mutants-ci (32 rows, 23 killed, 7 proved equivalent, 2 waived) and coverage (73 of 75 cover points, the two step-FIFO points known misses) passed in 31 min 47 s on 8 cores; later commits change documents and `dv/model/run_twin.c`, which `ci` does not build | `.ci/run` |
@@ -270,11 +270,12 @@ of a read only.
   before placement. The APB address path into the capture macros, placement, hold, the fast corner and
   reset timing of the whole block have not been run. The unit figures time the ports of a unit top at 200
   ps instead of the block's 520 ps.
-- Layout: als_eq_fir, als_det_llr, als_out_scale and als_out_pack have been laid out, the first two on the
-  final RTL. Not laid out: als_itr (37,388 cells), als_frm (39,246), als_csr (45,158) and als_out_stream
-  (39,736), to be laid out whole; als_frm_lms; als_det_unit (97,602), which needs a reduced size; and
-  als_nnp_layer, not synthesized alone. One layout of 15,000 to 22,000 cells took 1 h 13 min to 1 h 27
-  min with 3 cores here, and only one long flow runs at a time.
+- Layout: als_itr, als_eq_fir and als_det_llr on the current RTL, and als_out_scale and als_out_pack on
+  earlier RTL, have been laid out. als_itr meets setup at the slow corner by 1.3 ps only. Not laid out:
+  als_frm (39,246 cells), als_csr (45,158) and als_out_stream (39,736), to be laid out whole; als_frm_lms;
+  als_det_unit (97,602), which needs a reduced size; and als_nnp_layer, not synthesized alone. A layout of
+  15,000 to 39,000 cells took 1 h 13 min to 1 h 27 min with 3 cores here, and only one long flow runs at a
+  time.
 - Netlist tests: `make netlist-test` takes a unit only, because the testbench compares pass-1 steps inside
   the top, and the whole-block netlist has not been run in `make netlist-reset`. The netlists of als_det
   and als_nnp have not been run in either test, and that of als_out was last run on commit 1f064c8.
