@@ -115,14 +115,14 @@ bits with the written ones.
 | timing loop | 696,600 intake cycles in 168 case runs with TONE and GEAR drawn per case (FHOLD both ways, ACQ_LEN 4 and 7 among them), bursts of large tracking errors over read ends and starts, scripted burst-hold shapes at LEN 0 to 255 and MAX 0 to 64, and GEAR, BURST and ACQ_LEN written between reads, outputs and the loop word of every read cycle after the first and the held cycles and HOLDCNT pulses of every cycle against the model, 0 mismatches; `acq_max_gain` (every gain at 15 on the ports), `tone_restart` (framing starts near tone blocks) and `lock_rule_tone` alone, 0 mismatches | `make test-itr` |
 | reference model self-test | 2,097 checks, 0 failures, among them the slip spacing on free loop words and on a full-scale tone at every gain 15, the gear rule with the frequency hold and the tone estimate against separate implementations, the clamped gain fields, and WARM_PEN 0 against the earlier detector | `make test-model` |
 | formal proofs at reduced sizes | alignment FIFO, step FIFO, output stream, bank ownership, LMS window bank and LMS coefficient bank proved unbounded (abc pdr, k-induction); slip spacing of at least 64 track-1 bits, one slip per cycle, the sample step and the phase range of the NCO proved unbounded (k-induction) for every loop word; LMS updates of both banks and slips exactly 64 bits apart reached (covers, depth 60 and 48); 9 of 9 (`doc/formal.rst`) | `make formal` |
-| coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,472 of 1,486 (99.1%), branches 1,001 of 1,008 (99.3%), against 90%; 73 of 75 cover points hit, the two step-FIFO points (high water, overrun) listed as known misses because only `make test-slip` reaches them | `make coverage` |
+| coverage of `rtl/`, every test of the top, det, itr and nnp lists | lines 1,473 of 1,487 (99.1%), branches 1,003 of 1,010 (99.3%), against 90%; 73 of 75 cover points hit, the two step-FIFO points (high water, overrun) listed as known misses because only `make test-slip` reaches them | `make coverage` |
 | mutants, deliberate test bugs applied to copies | 32 rows: 23 killed, 7 proved equivalent (M18, M21, M22, M23, M30, M33, M35), 2 waived with reasons (M4, M27); M16 and M17 left the table with their lines | `make mutants-ci`, `make mutant-proofs` |
 | synthesis of units alone (ports of a unit top at 200 ps), slow corner before placement | on the current RTL: als_itr 37,388 cells, 4,673.0 um2, +150.1 ps (worst path from the tracking error to the integrator term), als_frm 39,246 cells, 7,085.0 um2, +102.9 ps (worst path from eq_bank into the track-2 slicer chain), als_csr 45,158 cells, 12,587.4 um2, +818.2 ps, als_eq 112,338 cells, 14,343.3 um2, +267.5 ps; on earlier RTL: als_out 79,845 cells, 10,907.7 um2, +565.9 ps, als_out_stream 39,736 cells +697.7 ps, als_eq_fir at 8 bits 15,616 +546.0 ps, als_det_unit 97,602 +334.8 ps, als_det_llr 20,114 +575.6 ps, als_nnp 451,227 +530.8 ps, als_itr_nco alone with the slip guard +841.0 ps; one unit at a time, 2 min 36 s (als_csr) to 10 min 37 s (als_eq), yosys at most 575 MB peak | `make synth SYNTH_TOP=<unit>` |
 | synthesis of the full block with both passes and the noise predictor, before the capture SRAM and the split of the predictor's adder trees | 1,918,299 cells, 254,341 um2, worst setup slack +73.7 ps at the slow corner before placement, no negative slack; worst per unit: u_nnp +73.7 ps (product to adder-tree register), u_det2 +82.2 ps and u_det1 +87.2 ps (branch metric to ACS), u_eq +90.9 ps (LMS update), u_itr +109.8 ps (phase register), u_out +115.8 ps, u_frm +270.4 ps; 3 h 41 min on one core, 13.2 GB peak memory | `make synth` |
 | layout of units and sub-units by the stock flow at 1,739 ps, WC and BC with reset timing | on the current RTL: als_itr whole (38,676 cells, 4,814.8 um2 in a core of 11,669.8 um2): setup +1.3 / +851.2 ps, hold +57.6 / +23.4 ps, recovery +920.0 / +1,260.8 ps, removal +150.5 / +78.0 ps on 2,080 reset pins, 1 h 20 min with 3 cores, 10.7 GB peak; als_eq_fir (one of four track-2 FIRs, 8-bit samples, 15,642 cells, 1,947.2 um2): setup +558.9 / +1,097.5 ps, hold +32.6 / +25.4 ps, no reset pins; als_det_llr (the LLR stage of a pass, 7-bit tag, 21,837 cells, 2,613.9 um2): setup +306.7 / +947.5 ps, hold +42.4 / +26.8 ps, recovery +1,458.8 / +1,517.3 ps, removal +44.9 / +32.0 ps on 60 reset pins; 1 h 13 min and 1 h 27 min with 3 cores, 5.1 and 6.8 GB peak; before the due-rule change and the spill flag of als_out_pack: als_out_scale (one of four, 800 cells): setup +576.0 / +1,106.8 ps, hold +32.8 / +39.7 ps; als_out_pack (one of two, 522 cells): setup +1,112.3 / +1,346.0 ps, hold +6.2 / +25.7 ps, recovery +1,440.4 / +1,498.7 ps, removal +21.8 / +33.3 ps; every net routed and 0 router DRC violations in all four | `make pnr PNR_TOP=als_itr`, `als_eq_fir`, `als_det_llr`, `als_out_scale`, `als_out_pack` |
 | unit netlists in the top level | on the current RTL the synthesized netlists of als_itr (`reads`), als_frm (`reads`), als_csr (`regs`) and als_eq (`reads`), each in place of its RTL, pass; on commit 1f064c8 that of als_out (`zero_noise`) passed | `make netlist-test` |
 | unit netlists from X, on the same RTL | als_out, als_itr, als_frm, als_csr and als_eq netlists in Icarus with the RTL of the other units, every register from X: the nine control outputs and both streams' tkeep known from the second reset cycle to 400 cycles after the release | `make netlist-reset` |
-| full `.ci/run` on a clean clone with an empty HOME | lint, test (67 top-level tests, 64 pass, 3 known failures; test-itr, test-det, test-nnp, test-csr, test-chan and test-model pass), elab, formal (9 of 9 proved or reached), mutants-ci (32 rows, 23 killed, 7 proved equivalent, 2 waived) and coverage (73 of 75 cover points, the two step-FIFO points known misses) passed in 31 min 47 s on 8 cores; later commits change documents and `dv/model/run_twin.c`, which `ci` does not build | `.ci/run` |
+| full `.ci/run` on a clean clone with an empty HOME | lint, test (67 top-level tests, 64 pass, 3 known failures; test-itr, test-det, test-nnp, test-csr, test-chan and test-model pass), elab, formal (9 of 9 proved or reached), mutants-ci (32 rows, 23 killed, 7 proved equivalent, 2 waived) and coverage (73 of 75 cover points, the two step-FIFO points known misses) passed in 32 min 7 s on 8 cores, with one layout running beside it; the commit after it changes only this table's coverage figures | `.ci/run` |
 
 The lock tests take the phase of each cycle's first track-1 bit from the position of its partner sample,
 check that it equals the model's phase in every cycle of the read, and compare it with the channel's true
