@@ -82,17 +82,8 @@ module als_frm_sva (
   end
 
   // the local read start is the first cycle of the read flag
-  logic rd_prev_q;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_prev_q <= 1'b0;
-    end else begin
-      rd_prev_q <= eq_rd_i;
-    end
-  end
-
   a_sor_first_cycle :
-  assert property (eq_sor_i == (eq_rd_i && !rd_prev_q));
+  assert property (eq_sor_i == (eq_rd_i && !$past(eq_rd_i)));
 
   // track-2 samples stay within one place of the steps of bits n-5 on, because slips are 64 bits apart
   a_cross_lead_range :
