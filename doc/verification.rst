@@ -187,6 +187,12 @@ Top-level tests
        the first one, the range of their relative phase and the number outside 0.40 to 0.60 bit
    * - ``alltrans_late_pos``
      - the same read at +2x10^-4
+   * - ``alltrans_both``
+     - the read of ``alltrans_late_pos`` with 1010 on both tracks, on a channel with pw50 of 1.05 bit,
+       crosstalk 0.25 of track 1 into reader 2 and 0.05 of track 2 into reader 1 and the track-2 phase at
+       0.68341. The read starts 396 bits before the end of track 1's preamble, track 2's preamble starts 69
+       bits after track 1's, and ``bank_narrow.txt`` is loaded. The checks are those of
+       ``alltrans_late_neg``
    * - ``reacq_pos``, ``reacq_neg``
      - three full sectors in one read at zero noise and +5x10^-4 or -5x10^-4, track 2 delayed by half a bit
        from bit 16 of the third preamble on, so that no data bit is written across the step. The phase

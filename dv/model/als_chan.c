@@ -25,6 +25,7 @@ struct chan {
   double ar;
   double pw50;
   double xtalk;
+  double xtalk_reader1;
   double t2_offset;
   double t2_phase;
   double t2_step;
@@ -67,6 +68,7 @@ void *als_chan_create(int seed) {
   c->ar = 0.5;
   c->pw50 = 2.0;
   c->xtalk = 0.25;
+  c->xtalk_reader1 = -1.0;
   c->t2_offset = 2e-4;
   c->t2_phase = 0.3;
   c->gain = 40.0;
@@ -98,6 +100,7 @@ static double *field(struct chan *c, const char *name) {
   if (!strcmp(name, "ar")) return &c->ar;
   if (!strcmp(name, "pw50")) return &c->pw50;
   if (!strcmp(name, "xtalk")) return &c->xtalk;
+  if (!strcmp(name, "xtalk_reader1")) return &c->xtalk_reader1;
   if (!strcmp(name, "t2_offset")) return &c->t2_offset;
   if (!strcmp(name, "t2_phase")) return &c->t2_phase;
   if (!strcmp(name, "t2_step")) return &c->t2_step;
@@ -316,11 +319,15 @@ static double media_noise(struct chan *c, int t, long k) {
 }
 
 /* reader outputs */
+static double crosstalk(const struct chan *c, int own) {
+  return own == 0 && c->xtalk_reader1 >= 0.0 ? c->xtalk_reader1 : c->xtalk;
+}
+
 double als_chan_clean(void *chan, int reader, long index) {
   struct chan *c = chan;
   int own = reader == 2 ? 1 : 0;
   double time = (double)index;
-  return c->gain * (track_signal(c, own, time, 0) + c->xtalk * track_signal(c, 1 - own, time, 0));
+  return c->gain * (track_signal(c, own, time, 0) + crosstalk(c, own) * track_signal(c, 1 - own, time, 0));
 }
 
 /* electronic noise has standard deviation 10^(-snr_db/20) of the noiseless peak, which is 1 before gain */
@@ -332,7 +339,7 @@ double als_chan_analog(void *chan, int reader, long index) {
   if (c->noiseless != 0.0) return als_chan_clean(chan, reader, index);
   sigma = pow(10.0, -c->snr_db / 20.0);
   v = track_signal(c, own, (double)index, 0) + media_noise(c, own, index);
-  v += c->xtalk * (track_signal(c, 1 - own, (double)index, 0) + media_noise(c, 1 - own, index));
+  v += crosstalk(c, own) * (track_signal(c, 1 - own, (double)index, 0) + media_noise(c, 1 - own, index));
   v += sigma * gauss_at(c, 10 + own, index);
   return c->gain * v;
 }

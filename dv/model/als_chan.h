@@ -16,8 +16,9 @@ extern "C" {
 void *als_chan_create(int seed);
 void als_chan_free(void *chan);
 
-/* settings: snr_db, jitter, ar, pw50, xtalk, t2_offset, t2_phase, gain, noiseless, neighbour_weight;
-   an unknown name is reported on stderr and ignored */
+/* settings: snr_db, jitter, ar, pw50, xtalk, xtalk_reader1, t2_offset, t2_phase, gain, noiseless,
+   neighbour_weight; an unknown name is reported on stderr and ignored. xtalk is the crosstalk of either track
+   into the other's reader, and a non-negative xtalk_reader1 (reset -1) replaces it for track 2 into reader 1 */
 void als_chan_set(void *chan, const char *name, double value);
 double als_chan_get(void *chan, const char *name);
 

@@ -72,6 +72,31 @@ static void test_noiseless(void) {
   als_chan_free(c);
 }
 
+/* crosstalk of track 2 into reader 1 set apart from that of track 1 into reader 2 */
+static void test_reader1_crosstalk(void) {
+  void *c = als_chan_create(12);
+  double worst = 0.0;
+  long k;
+  als_chan_set(c, "noiseless", 1);
+  als_chan_set(c, "pw50", 1.05);
+  als_chan_set(c, "t2_phase", 0.61);
+  als_chan_set(c, "xtalk", 0.25);
+  als_chan_set(c, "xtalk_reader1", 0.05);
+  write_random(c, 1, 2000, 7);
+  write_random(c, 2, 2000, 8);
+  for (k = 0; k < 2100; k++) {
+    double gain = als_chan_get(c, "gain");
+    double r1 = gain * (direct_track(c, 1, k) + 0.05 * direct_track(c, 2, k));
+    double r2 = gain * (direct_track(c, 2, k) + 0.25 * direct_track(c, 1, k));
+    double e1 = fabs(als_chan_clean(c, 1, k) - r1);
+    double e2 = fabs(als_chan_clean(c, 2, k) - r2);
+    if (e1 > worst) worst = e1;
+    if (e2 > worst) worst = e2;
+  }
+  check(worst < 1e-6, "reader-1 crosstalk apart, max abs error", worst, 0.0);
+  als_chan_free(c);
+}
+
 /* white electronic noise at the set snr */
 static void test_electronic(void) {
   void *c = als_chan_create(21);
@@ -241,6 +266,7 @@ static void test_misc(void) {
 
 int main(void) {
   test_noiseless();
+  test_reader1_crosstalk();
   test_electronic();
   jitter_case("jitter noise power, random data", 13, 0);
   jitter_case("jitter noise power, all transitions", ALS_CHAN_ALL_TRANSITION, 0);

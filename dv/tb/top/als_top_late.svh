@@ -1,6 +1,16 @@
   // one read from late in both preambles into random data on track 1 and 1010 on track 2
   localparam longint LATE_LEAD_BITS = 300;
   localparam int LATE_T2_DELAY = 60;
+
+  // the same with 1010 on both tracks, on a head with a narrow pulse and crosstalk into reader 2 only, where
+  // the bit-exact model's loop stays within 0.04 bit of the true phase and one pass-2 window of track 2 is
+  // inverted near half a bit of relative phase
+  localparam longint BOTH_LEAD_BITS = 396;
+  localparam int BOTH_T2_DELAY = 69;
+  localparam real BOTH_T2_PHASE = 0.68341;
+  localparam real BOTH_PW50 = 1.05;
+  localparam real BOTH_XTALK_READER1 = 0.05;
+  localparam string NARROW_BANK = "dv/tests/cases/bank_narrow.txt";
   localparam longint LATE_READ_CYCLES = 7000;
   localparam real LATE_BAND_LOW = 0.40;
   localparam real LATE_BAND_HIGH = 0.60;
@@ -18,19 +28,19 @@
   bit late_pass1_bit[1:2][$];
   bit late_pass2_bit[1:2][$];
 
-  task automatic plan_late_read();
+  task automatic plan_late_read(longint lead_bits, int t2_delay, int t1_pattern);
     rng filler = new(longint'(seed) * 7 + 6);
-    longint start = longint'(PREAMBLE_BITS) - LATE_LEAD_BITS;
+    longint start = longint'(PREAMBLE_BITS) - lead_bits;
     longint stop = start + 2 * LATE_READ_CYCLES;
     window_t window;
     sector_t expected[1:2];
 
     // the end of an earlier data field ahead of track 2's preamble
-    for (int index = 0; index < LATE_T2_DELAY; index++) als_chan_write_bit(chan, 2, int'(filler.next() & 1));
-    als_chan_write_sector(chan, 1, PREAMBLE_BITS, SYNC_MARK, SECTOR_DATA_BITS, CHAN_RANDOM);
+    for (int index = 0; index < t2_delay; index++) als_chan_write_bit(chan, 2, int'(filler.next() & 1));
+    als_chan_write_sector(chan, 1, PREAMBLE_BITS, SYNC_MARK, SECTOR_DATA_BITS, t1_pattern);
     als_chan_write_sector(chan, 2, PREAMBLE_BITS, SYNC_MARK, SECTOR_DATA_BITS, CHAN_ALL_TRANSITION);
     late_firsts[1] = HEADER_BITS;
-    late_firsts[2] = LATE_T2_DELAY + HEADER_BITS;
+    late_firsts[2] = t2_delay + HEADER_BITS;
 
     window = '{start: start, stop: stop, read: reads_planned};
     windows.push_back(window);
@@ -67,7 +77,7 @@
         late_test = 1;
         als_chan_set(chan, "noiseless", 1.0);
         als_chan_set(chan, "t2_offset", offset);
-        plan_late_read();
+        plan_late_read(LATE_LEAD_BITS, LATE_T2_DELAY, CHAN_RANDOM);
         nn_bank_file = "";
         // decisions are counted per track and pass below
         noisy_channel = 1;
@@ -76,6 +86,22 @@
         note = $sformatf("one read of %0d cycles from %0d bits before track 1's preamble end, %s at %s",
                          LATE_READ_CYCLES, LATE_LEAD_BITS, "random data on track 1 and 1010 on track 2",
                          offset > 0.0 ? "+2e-4, zero noise" : "-2e-4, zero noise");
+      end
+      "alltrans_both": begin
+        late_test = 1;
+        als_chan_set(chan, "noiseless", 1.0);
+        als_chan_set(chan, "t2_offset", 2.0e-4);
+        als_chan_set(chan, "t2_phase", BOTH_T2_PHASE);
+        als_chan_set(chan, "pw50", BOTH_PW50);
+        als_chan_set(chan, "xtalk_reader1", BOTH_XTALK_READER1);
+        plan_late_read(BOTH_LEAD_BITS, BOTH_T2_DELAY, CHAN_ALL_TRANSITION);
+        bank_file = NARROW_BANK;
+        nn_bank_file = "";
+        noisy_channel = 1;
+        stream1.keep_log = 1;
+        stream2.keep_log = 1;
+        note = $sformatf("one read of %0d cycles from %0d bits before track 1's preamble end, %s", LATE_READ_CYCLES,
+                         BOTH_LEAD_BITS, "1010 on both tracks at +2e-4, zero noise, pw50 1.05");
       end
       default: known = 0;
     endcase

@@ -68,7 +68,9 @@ header `sw/als_regs.h`.
 
 Generated inputs are committed with their generator: `dv/tests/cases/bank_default.txt` (FIR start
 coefficients and 2-D target) from `dv/scripts/fit_targets.py` on channel seeds 1 (fit) and 2 (check),
-`bank_xtalk.txt` from `dv/scripts/fit_xtalk_bank.py`, `nnp_bank.txt` and `nnp_float.txt` from
+`bank_xtalk.txt` from `dv/scripts/fit_xtalk_bank.py`, `bank_narrow.txt` from `dv/scripts/fit_targets.py
+--ratio 0.55 --set pw50=1.05 --set xtalk_reader1=0.05 --out dv/tests/cases/bank_narrow.txt` (g = f = 36,
+20), `nnp_bank.txt` and `nnp_float.txt` from
 `dv/scripts/train_nnp.py`, and `rtl/nnp/als_nnp_tanh_table.v` from `dv/scripts/gen_tanh.py`. The free
 target fit gives equal own taps, which null the target at the Nyquist frequency, so the second own tap is
 held to at most 0.85 times the first and both targets are scaled to an own-tap energy of 1,700 (g = 31, 27
@@ -180,6 +182,12 @@ of a read only.
     track-2 bits wrong in pass 1, pass 2 and at the port from data bit 11,184 on, all at a relative phase
     of 0.163 to 0.342 bit, outside the band in which the architecture manual excuses them
     (`t2_late_wrong=608/608/608`). `alltrans_late_pos`, the same read at +2x10^-4, passes.
+  - `alltrans_both` (one read of 7,000 cycles from 396 bits before track 1's preamble end, 1010 on both
+    tracks at +2x10^-4, pw50 of 1.05 bit, crosstalk 0.25 into reader 2 and 0.05 into reader 1,
+    `bank_narrow.txt`, perceptron weights zero): the 64 track-2 bits 5,321 to 5,384 of one window are
+    inverted in pass 1, pass 2 and at the port, at a relative phase of 0.503 to 0.516 bit, and no other
+    bit is wrong (`t2_late_wrong=64/64/64`). This is a second fault, apart from the coasting loop, and
+    is described below.
 
   Neither the loop nor the estimators of `make freq-bound` get the offset to 114 units from the samples of
   such a read (architecture manual, section Data without timing information). A tone estimate on the reader
@@ -190,13 +198,23 @@ of a read only.
   gains left 12 to 24 of the 24 reads wrong. A mend needs a better estimate from the samples than these, or
   the frequency from outside the read, for example a start value of the integrator taken from an earlier
   read. The block has neither.
-- The test channel cannot represent a head with T50 near one bit and crosstalk of track 2 into reader 1
-  below 0.06 with that of track 1 into reader 2 at 0.2 to 0.3, because it has one crosstalk factor for
-  both readers. `alltrans_late_neg` and `alltrans_late_pos` therefore run on the default channel (pw50 of
-  2 bits, 40 codes per unit amplitude, crosstalk 0.25 into both readers), to which the default bank is
-  fitted. In a probe outside the make targets with pw50 set to 1.05 bit and the crosstalk left at 0.25,
-  track 1 missed its mark at -2x10^-4, and at +2x10^-4 533 track-1 bits were wrong with the default bank
-  and 655 with a bank fitted at that pw50.
+- With 1010 on both tracks, whole track-2 windows near half a bit of relative phase are inverted even
+  when the loop is on the true phase, although at zero noise every bit must be right and the early
+  decisions are meant to hand the window its parity in this band. There the 1010 part of y2 vanishes, so each step's samples decide between the written pattern and its
+  inverse only through what is left of the track-1 crosstalk in y2. On the channel of `alltrans_both`
+  that remainder puts y2 16 or 17 away from the written pattern's expected value, towards the inverse, in
+  every step of the inverted window, against f0 - f1 = 16, so no step favours the written pattern, and the start metrics that the
+  early decisions give the warm-ups (which are right on every bit of the window) are outweighed. The
+  bit-exact model with its loop forced to the true phase, run outside the make targets on 96 reads of
+  this channel with 1010 on track 1, decided track-2 bits wrong on 53 of them, all inside 0.40 to 0.60
+  bit and in whole windows or as LLRs of exactly zero on every second bit. With the crosstalk of track
+  1 into reader 2 set to zero and the same bank it decided every bit right, and with random data on
+  track 1 it decided every bit right on 48 reads at +2x10^-4.
+- The test channel takes the crosstalk of track 2 into reader 1 from `xtalk_reader1` where that is set,
+  and from `xtalk` otherwise. Only `alltrans_both` and `bank_narrow.txt` use it. In a probe outside the
+  make targets with pw50 set to 1.05 bit and the crosstalk left at 0.25 into both readers, track 1
+  missed its mark at -2x10^-4, and at +2x10^-4 533 track-1 bits were wrong with the default bank and
+  655 with a bank fitted at that pw50.
 - The burst hold cannot tell a burst from a real phase step. After a half-bit step in a preamble with
   default noise, holds start on the large errors near half a bit, and the phase returns within 0.1 bit
   1,291 to 1,497 bits after the step against 653 to 749 without the hold (`make loop-burst`, four seeds).
