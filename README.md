@@ -87,7 +87,7 @@ bits with the written ones.
 
 | result | figure | make target |
 |---|---|---|
-| top-level tests | 67 tests, 64 pass, 3 known failures whose track-2 bit errors alone are waived (`all_transition`, `long_runs_t1`, `alltrans_late_neg`, below) | `make test-top` |
+| top-level tests | 68 tests, 64 pass, 4 known failures whose track-2 bit errors alone are waived (`all_transition`, `long_runs_t1`, `alltrans_late_neg`, `alltrans_both`, below) | `make test-top` |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4, 0 bit errors | `make test-top` (`zero_noise`, `zero_noise_offset`) |
 | slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1 and y2, 37 track-2 and 38 track-1 slips, 9 and 7 of them in mid-window and one of each kind on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
 | reads up to the read-length limit | 16 full sectors in one read, then two one-sector reads, 663,552 bits per track at each offset, 0 bit errors, every written bit delivered once and in order: +5x10^-4 with 335 track-2 slips, -5x10^-4 with 340 track-1 slips, +2x10^-4 | `make test-top` (`reads_limit`, `reads_limit_neg`, `reads_limit_std`) |
