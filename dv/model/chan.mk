@@ -61,7 +61,8 @@ loop-freq: $(CHAN_BUILD)/run_twin
 
 # reads that start 300 to 512 bits before track 1's mark, track 2 1010 from data bit 0 and its preamble 20 to 120
 # bits later, 7,000 cycles at zero noise without perceptron weights (seed:offset:start:delay:track 1 1010), at the
-# standing offsets and at the limits of the offset range; fails on any wrong data bit of either track
+# standing offsets and at the limits of the offset range; fails on any wrong data bit of either track and on a
+# track-2 phase error that reaches half a bit after data bit 0
 LATE_READS_STD := 1:2e-4:20:20:1 2:2e-4:66:20:0 3:2e-4:112:20:1 4:2e-4:212:20:0 5:2e-4:70:70:1 6:2e-4:116:70:0 \
   7:2e-4:162:70:1 8:2e-4:212:70:0 9:2e-4:120:120:1 10:2e-4:166:120:0 11:2e-4:212:120:1 12:2e-4:212:120:0 \
   13:-2e-4:20:20:1 14:-2e-4:66:20:0 15:-2e-4:112:20:1 16:-2e-4:212:20:0 17:-2e-4:70:70:1 18:-2e-4:116:70:0 \
@@ -72,7 +73,9 @@ LATE_READS_FAST := 25:5e-4:20:20:1 26:5e-4:66:20:0 27:5e-4:112:20:1 28:5e-4:212:
   37:-5e-4:20:20:1 38:-5e-4:66:20:0 39:-5e-4:112:20:1 40:-5e-4:212:20:0 41:-5e-4:70:70:1 42:-5e-4:116:70:0 \
   43:-5e-4:162:70:1 44:-5e-4:212:70:0 45:-5e-4:120:120:1 46:-5e-4:166:120:0 47:-5e-4:212:120:1 \
   48:-5e-4:212:120:0
-LATE_READS := $(LATE_READS_STD) $(LATE_READS_FAST)
+# three reads of a wider scan on which the phase of a 1010 field is hardest to hold
+LATE_READS_SLIP := 349:2e-4:195:34:0 61:-2e-4:154:21:0 131:2e-4:42:95:0
+LATE_READS := $(LATE_READS_STD) $(LATE_READS_FAST) $(LATE_READS_SLIP)
 
 loop-late: $(CHAN_BUILD)/run_twin
 	$(CHAN_BUILD)/run_twin loop-late dv/tests/cases/bank_default.txt gain:51:5e-4 gain:71:-5e-4 $(LATE_READS)

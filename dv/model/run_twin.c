@@ -1123,10 +1123,17 @@ static int run_loop_late(int argc, char **argv) {
       struct step_list steps;
       signed char *decision[2][2][RUNS_SECTORS];
       long wrong[2][2] = {{0, 0}, {0, 0}}, first[2][2] = {{-1, -1}, {-1, -1}}, delivered[2] = {0, 0};
+      double unwrapped, drift = 0;
       long track2_bit[4] = {delay + PREAMBLE - 1, delay + PREAMBLE, delay + HEADER_BITS, delay + HEADER_BITS + 64};
       for (i = 0; i < 4; i++) {
         where[i] = (long)ceil(als_chan_t2_instant(rd.chan, track2_bit[i])) / 2;
         units[i] = ((double)integ[where[i]] / INTEGRATOR_UNIT - offset) * 16777216.0;
+      }
+      /* a slip of two bits leaves a 1010 field's decisions right, so the phase error is also followed unwrapped */
+      for (c = where[2] + 1, unwrapped = phase[where[2]]; c < rd.stop / 2; c++) {
+        double step = phase[c] - phase[c - 1];
+        unwrapped += step - floor(step + 0.5);
+        if (fabs(unwrapped) > drift) drift = fabs(unwrapped);
       }
       for (pass = 0; pass < 2; pass++) {
         for (t = 0; t < 2; t++)
@@ -1149,10 +1156,10 @@ static int run_loop_late(int argc, char **argv) {
           }
       }
       printf("late seed %d offset %+.0e start %d delay %d track 1 %s: integrator error %+.0f at preamble end, %+.0f at "
-             "mark, %+.0f at data bit 0, %+.0f at bit 64; phase error %+.3f bit at bit 64, %+.3f at the read end (modulo one bit); "
-             "track 2 %ld of %ld wrong (first %ld), pass 2 %ld (first %ld); track 1 %ld of %ld, pass 2 %ld\n",
+             "mark, %+.0f at data bit 0, %+.0f at bit 64; phase error %+.3f bit at bit 64, %+.3f at the read end (modulo one bit), "
+             "largest %.3f from data bit 0 on (unwrapped); track 2 %ld of %ld wrong (first %ld), pass 2 %ld (first %ld); track 1 %ld of %ld, pass 2 %ld\n",
              seed, offset, start, delay, t1_alt ? "1010" : "random", units[0], units[1], units[2], units[3],
-             phase[where[3]], phase[rd.stop / 2 - 1], wrong[0][1], delivered[1], first[0][1], wrong[1][1], first[1][1],
+             phase[where[3]], phase[rd.stop / 2 - 1], drift, wrong[0][1], delivered[1], first[0][1], wrong[1][1], first[1][1],
              wrong[0][0], delivered[0], wrong[1][0]);
       for (i = 2; i < 4; i++)
         if (fabs(units[i]) > fabs(worst_field)) worst_field = units[i];
@@ -1162,6 +1169,10 @@ static int run_loop_late(int argc, char **argv) {
           for (b = 0; b < RUNS_SECTORS; b++) free(decision[pass][t][b]);
         }
       if (wrong[0][0] || wrong[0][1] || wrong[1][0] || wrong[1][1]) result = 1;
+      if (drift >= 0.5) {
+        printf("late seed %d: the track-2 phase error reached %.3f bit, so bits were lost or repeated\n", seed, drift);
+        result = 1;
+      }
       if (delivered[0] < LATE_DELIVERED || delivered[1] < LATE_DELIVERED) {
         printf("late seed %d: fewer than %d data bits delivered on a track\n", seed, LATE_DELIVERED);
         result = 1;
