@@ -819,7 +819,8 @@ that begins late in a long data field can coast through 36,864 bits.
 Estimators other than the loop do little better on the samples of a short first preamble. At zero noise
 the rounding error of the 7-bit reader codes repeats with the preamble's period of four bits and changes
 only as the relative phase drifts, and it does not average out within a preamble. ``make freq-bound``
-estimates the offset outside the model from the samples of the reads of ``make loop-late`` in three ways.
+estimates the offset outside the model from the samples of the 24 reads of ``make loop-late`` at plus or
+minus 2x10^-4 in three ways.
 The tone estimate demodulates ``16 x2 - 4 x1`` at a quarter of the sample rate in blocks of 32 samples,
 with 8 samples dropped at each end of the window, and fits a line to the block phases. The channel fit
 knows every parameter of the channel except track 2's phase and offset and fits them to the codes of

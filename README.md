@@ -62,8 +62,8 @@ header `sw/als_regs.h`.
 | `make pnr PNR_TOP=<unit>` | layout of one unit or sub-unit by the stock flow to the routed, extracted design at WC and BC with reset timing, read by `syn/pnr_report.py`, outside `ci` (needs `FLOW_HOME`) |
 | `make netlist-test`, `make netlist-reset` | a unit's synthesized netlist in place of its RTL in one top-level test, and a netlist from X in Icarus with every control output checked after reset, outside `ci` |
 | `make twin-loop`, `make twin-ber` | loop and BER figures of the double-precision twin |
-| `make twin-alltrans`, `make loop-freq`, `make lms-alltrans`, `make loop-lock`, `make loop-hangup`, `make loop-gains`, `make loop-late` | the model against the twin on the true phase for 1010 patterns, the loop integrator at every preamble end and data field, LMS updates on 1010 data, the `make lock` figures on the model, lock from phase errors around half a bit on the model, the `make lock` figures and half-bit lock at the corners of the loop gain ranges on the model, 7,000-cycle zero-noise reads with 1010 on track 2 that start late in the preamble |
-| `make freq-bound` | the track-2 offset that estimators outside the model read from the samples of the `loop-late` reads |
+| `make twin-alltrans`, `make loop-freq`, `make lms-alltrans`, `make loop-lock`, `make loop-hangup`, `make loop-gains`, `make loop-late` | the model against the twin on the true phase for 1010 patterns, the loop integrator at every preamble end and data field, LMS updates on 1010 data, the `make lock` figures on the model, lock from phase errors around half a bit on the model, the `make lock` figures and half-bit lock at the corners of the loop gain ranges on the model, 51 zero-noise reads of 7,000 cycles with 1010 on track 2 that start late in the preamble, at plus and minus 2x10^-4 and 5x10^-4 |
+| `make freq-bound` | the track-2 offset that estimators outside the model read from the samples of the 24 `loop-late` reads at plus or minus 2x10^-4 |
 | `make loop-burst` | the burst hold on the model: tracking errors, their decaying sums and the holds on the reads of `make lock` and `make ber`, the read of `wrap_noise_burst` on ten seeds with bursts of sigma 10 and 40, and the `lock_loss` reads |
 
 Generated inputs are committed with their generator: `dv/tests/cases/bank_default.txt` (FIR start
@@ -163,11 +163,13 @@ of a read only.
   units of 2^-24 bit per bit of the offset as the field begins. From `I = 0` at a read start, the
   acquisition interval and the tracked part of the preamble take only part of the offset into the integrator
   before track 2's preamble ends, and the frequency hold carries the first field's value into the second.
-  `make loop-freq` fails on the 1010 fields, and `make loop-late` (24 zero-noise reads of 7,000 cycles that
-  start 300 to 512 bits before track 1's mark, 1010 on track 2 from data bit 0) fails on 13 of them at plus
-  or minus 2x10^-4. On those 13 the integrator is 643 to 1,603 units off at data bit 0, and over all 24 it
-  is 946 units RMS off there (computed from the per-read lines). At plus or minus 5x10^-4, run by hand, 20
-  of 24 fail. Every track-1 bit is right on these reads, and the twin on the true phase decides every bit
+  `make loop-freq` fails on the 1010 fields, and `make loop-late` (51 zero-noise reads of 7,000 cycles that
+  start 300 to 512 bits before track 1's mark, 1010 on track 2 from data bit 0: 24 at plus or minus
+  2x10^-4, 24 at plus or minus 5x10^-4 and three more at 2x10^-4) fails on 36 of them, 14, 20 and 2 of the
+  three groups. One of the 14 decides every bit right but its phase slips by whole bits, which the target
+  also fails. On the 13 others at 2x10^-4 the integrator is 643 to 1,603 units off at data bit 0, and over
+  those 24 reads it is 946 units RMS off there (computed from the per-read lines). Every track-1 bit is
+  right on these reads, and the twin on the true phase decides every bit
   right. The known failures waive only the track-2 counts, so every other check of these tests must pass and
   a higher count fails:
 
