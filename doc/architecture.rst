@@ -220,11 +220,18 @@ from
 ``WARM_PEN`` is a field of the DET register, and 0 gives all-zero start metrics. ``D(64w + 96)`` is the
 state after step ``64w + 95``, which in a read's last window is its last padding step. Near half a bit of
 relative phase a track-2 1010 run hardly shows in the samples, so a window alone cannot tell it from 0101.
-The one-tap slicers keep alternating through such a stretch, and the start metrics hand their parity to
-the window. The start spread is at most 252, so after one or two steps the spread is at most 1274 and
-from the third step on at most 1533, as above, for every register value. The double-precision twin starts
-its warm-ups in the same way, with a penalty of ``WARM_PEN * 2^BM_SHIFT`` per differing state bit in
-squared samples at the fixed-point sample scale.
+The one-tap slicers keep alternating through such a stretch, and the start metrics hand their parity to the
+window. With 1010 on both tracks the rounding of the Farrow and of y2 leaves an alternation of one step in
+y2 there that favours the inverse pattern, and the window then rests on its start metrics. The inverse
+pattern's state starts in effect 3 ``WARM_PEN`` above the state of the early decisions, because its oldest
+track-2 bit reaches the first forward warm-up step only through the small cross tap. ``WARM_PEN`` therefore
+resets to 63, the top of its field, and at 48 such windows came out inverted. The backward warm-up of a
+read's last window runs over padding and gives no start metric, so that window, and the one before it when
+the last holds fewer than 32 real steps, rest on the forward warm-up alone (design review P2, P3). The start
+spread is at most 252, so after one or two steps the spread is at most 1274 and from the third step on at
+most 1533, as above, for every register value. The double-precision twin starts its warm-ups in the same
+way, with a penalty of ``WARM_PEN * 2^BM_SHIFT`` per differing state bit in squared samples at the
+fixed-point sample scale.
 
 After the last real step of a read, als_frm adds padding steps until the read holds ``64 W + 32`` steps,
 where ``W`` is the number of windows holding real steps. Every step, padding included, leaves the pass
@@ -739,8 +746,8 @@ each). With the windows of this manual and all-zero warm-up start metrics (``WAR
 twin decides wrong only bits between 0.40 and 0.60 bit of relative phase, 2,112 and 2,048 bits of the two
 sectors against long runs and 256 and 320 against 1010. There the 1010 pattern and its inverse differ
 little in every step, and a warm-up of 32 steps from zero metrics does not tell them apart, so whole
-windows come out inverted. This is why the warm-ups start from the early decisions (Windows). Outside
-that band a wrong decision in such a run is a fault of the design.
+windows come out inverted. This is why the warm-ups start from the early decisions (Windows). At zero
+noise every decision must equal the written bit, inside that band as well.
 
 During such a run ``P`` is zero and ``I`` keeps its value, so the loop coasts at the frequency it had
 when the run began, and slips follow that frequency. The phase error grows by the integrator's frequency

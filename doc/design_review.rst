@@ -15,7 +15,8 @@ warm-ups that start from the early decisions, G1 for the slip guard of the timin
 for the integrator with fraction bits and two tracking gears, T1 to T12 for the preamble tone
 estimate, B1 to B6 for the burst hold and its checkers, B7 to B14 for the definition of a hold, L1 to L5 for the ranges of the loop gains, whose sweep found L6,
 H1 to H5 for the frequency hold of an interval on a locked loop, and N1 and N2 for a correction of the
-integrator by the tone kick, which was removed. M1 covers the framing events that one cycle can hold.
+integrator by the tone kick, which was removed. M1 covers the framing events that one cycle can hold,
+and P1 to P11 the reset value of WARM_PEN.
 Each row gives the failing case, its
 severity, the fix now in the architecture manual, and the test or run that covers it. A test named here as
 planned has not been
@@ -959,3 +960,75 @@ written yet, and a row whose fix is open is listed in the README's known issues.
        per cycle, which starts one acquisition interval.
      - ``sync_miss_slip`` top-level test (MISSCNT1, MISSCNT2 and the discard count against the model and
        against the framing rule applied to the written bits)
+   * - P1
+     - With 1010 on both tracks near half a bit the rounding of the Farrow and of y2 favours the inverse
+       track-2 pattern in every step. The inverse state starts in effect only 3 ``WARM_PEN`` above the early
+       decisions' state, not 4, because its oldest track-2 bit reaches the first forward warm-up step only
+       through the small reader-1 cross tap. A detector probe with a set bias per step inverts an inner window
+       above 3 ``WARM_PEN`` / 128 per step (1.09 to 1.12 at 48, 1.47 to 1.50 at 63).
+     - serious
+     - ``WARM_PEN`` resets to 63, the top of its 6-bit field. On 96 forced-phase reads of the narrow channel 25
+       were wrong at 48 and 1 at 63. A wider field keeps the spread figures (127 gives a start spread of 508)
+       but was not taken.
+     - ``alltrans_both``, ``alltrans_late_neg`` (pass at 63), model runs outside the make targets (README)
+   * - P2
+     - In a read's last window ``D(64w + 96)`` is state 0 and the padding steps have zero branch metrics, so
+       the backward warm-up gives no start metric at any ``WARM_PEN``. Only the forward start remains, and the
+       probe inverts a full last window above 0.66 to 0.75 per step at 63. This is the one forced read of the
+       96 that stays wrong.
+     - serious
+     - open (README known issues)
+     - planned: a top-level read with 1010 on both tracks that ends in the half-bit band
+   * - P3
+     - When the last window holds fewer than 32 real steps, the backward warm-up of the window before it also
+       runs over padding, and the probe inverts that window whole at 0.62 per step at 63.
+     - serious
+     - open (README known issues)
+     - planned: the read of P2 ending 8 to 24 steps into its last window
+   * - P4
+     - Noisy random data. From 48 to 63 a start metric rises by at most 60, so an LLR moves by at most 120
+       (3.75 output steps at LLR_SCALE 8). On seed 41 at 26, 28 and 30 dB the pass-1 LLRs of the model are
+       identical at 0, 48 and 63.
+     - minor
+     - none needed
+     - ``make ber`` at 63: every count equal to that at 48
+   * - P5
+     - A burst of slicer errors at a warm-up start now weighs up to 252 instead of 192. Inside the band, wrong
+       early decisions at both starts of a window invert it below the limit of P1, so a larger penalty makes
+       wrong decisions count for more there.
+     - moderate
+     - none; the slicer's error rate inside the band at 26 dB was not measured
+     - planned: a detector test with the track-2 early decisions flipped on the steps of both warm-up starts
+   * - P6
+     - Metric spread and 12-bit arithmetic at 63: 252, then at most 763, 1274 and 1533, below 2048, and the
+       8-bit term of 3 ``WARM_PEN`` and the LLR sums fit.
+     - none
+     - none needed
+     - ``make test-model`` (random records at 63), ``make test-det``
+   * - P7
+     - Figures at penalties of 160 and 255 cannot come from the make targets, which mask ``WARM_PEN`` to 6
+       bits.
+     - moderate
+     - The README gives them as runs with the model's field widened.
+     - model runs outside the make targets
+   * - P8
+     - ``alltrans_late_neg`` left the known failures, but its errors at 48 (0.163 to 0.342 bit) came from the
+       coasting loop, which is unchanged, and the test does not check the phase error.
+     - moderate
+     - open (README known issues)
+     - planned: a phase-error check in ``alltrans_late_neg`` like that of ``make loop-late``
+   * - P9
+     - The waived counts of ``all_transition`` and ``long_runs_t1`` change with the penalty.
+     - minor
+     - known failures tightened to 0/448/0/469 and 0/192/0/319
+     - ``make test-top`` at 63
+   * - P10
+     - The register table, the twin default and the ``make ber`` figures assumed 48.
+     - minor
+     - DET resets to 0x003F0408 in the RTL, the model, the twin, the register header and the manual
+     - ``make ber`` (counts unchanged), ``make test-csr``, ``make test-model``
+   * - P11
+     - The manual requires every zero-noise decision to be right inside the band, which P2 and P3 still break.
+     - serious
+     - open (README known issues)
+     - planned with P2 and P3

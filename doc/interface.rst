@@ -234,8 +234,8 @@ write one to set.
    * - 0x0020
      - DET
      - RW
-     - 0x00300408
-     - [7:0] LLR_SCALE (8), [11:8] BM_SHIFT (4), [21:16] WARM_PEN (48), the start penalty of the
+     - 0x003F0408
+     - [7:0] LLR_SCALE (8), [11:8] BM_SHIFT (4), [21:16] WARM_PEN (63), the start penalty of the
        warm-ups
    * - 0x0024
      - LOOP

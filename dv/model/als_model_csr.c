@@ -40,7 +40,7 @@ void als_csr_reset(als_csr_t *r)
     r->frame = 0x12800040u;
     r->sync[0] = 0x1ACFFC1Du;
     r->sync[1] = 0x1ACFFC1Du;
-    r->det = 0x00300408u;
+    r->det = 0x003F0408u;
     r->loop = ALS_LOOP_RESET;
     r->preeq = 0x00004000u;
     r->lms = 10;

@@ -18,7 +18,7 @@
 #define TRK_DELAY 16
 #define STATES 16
 
-static int warm_default = 48;
+static int warm_default = 63;
 static int bm_shift_default = 4;
 
 void als_twin_warm_default(int warm_pen) { warm_default = warm_pen; }

@@ -77,7 +77,7 @@ struct als_twin_read {
 };
 
 void als_twin_default(struct als_twin_config *cfg);
-/* WARM_PEN that als_twin_default and the channel reads take, 48 (the DET default) unless set */
+/* WARM_PEN that als_twin_default and the channel reads take, 63 (the DET default) unless set */
 void als_twin_warm_default(int warm_pen);
 /* BM_SHIFT that als_twin_default and the channel reads take, 4 (the DET default) unless set */
 void als_twin_bm_shift_default(int bm_shift);

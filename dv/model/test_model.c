@@ -1298,7 +1298,7 @@ static void register_test(void)
     check(als_mdl_apb_read(m, 0x0024, &err) == 0x004B294Du && err == 0, "LOOP reset value");
     check(als_mdl_apb_read(m, 0x0028, &err) == 0x00004000u && err == 0, "PREEQ reset value");
     check(als_mdl_apb_read(m, 0x0014, &err) == 0x12800040u && err == 0, "FRAME reset value");
-    check(als_mdl_apb_read(m, 0x0020, &err) == 0x00300408u && err == 0, "DET reset value");
+    check(als_mdl_apb_read(m, 0x0020, &err) == 0x003F0408u && err == 0, "DET reset value");
     check(als_mdl_apb_read(m, 0x0010, &err) == 590u && err == 0, "LATENCY reset value");
     for (i = 1; i < 4; i++) {
         if (als_mdl_apb_read(m, i, &err) != 0x414C5301u || err)

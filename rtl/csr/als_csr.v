@@ -112,7 +112,7 @@ module als_csr (
   localparam [31:0] ID_VALUE = 32'h414C_5301;
   localparam [31:0] FRAME_RESET = 32'h1280_0040;
   localparam [31:0] SYNC_RESET = 32'h1ACF_FC1D;
-  localparam [31:0] DET_RESET = 32'h0030_0408;
+  localparam [31:0] DET_RESET = 32'h003F_0408;
   localparam [31:0] LOOP_RESET = 32'h004B_294D;
   localparam [31:0] LOCK_RESET = 32'h0C28_0330;
   localparam [31:0] GEAR_RESET = 32'h13FF_0005;

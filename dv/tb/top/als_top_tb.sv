@@ -1028,7 +1028,7 @@ module als_top_tb;
 
   // +bm_shift= and +warm_pen= set DET for a read and the twin alike, and +twin_windows runs the twin in
   // the detector windows with the warm-up penalty instead of over the whole read
-  localparam int unsigned DET_RESET = 32'h0030_0408;
+  localparam int unsigned DET_RESET = 32'h003F_0408;
   int det_bm_shift = -1;
   int det_warm_pen = -1;
   bit twin_windows = 0;

@@ -87,7 +87,7 @@ bits with the written ones.
 
 | result | figure | make target |
 |---|---|---|
-| top-level tests | 68 tests, 64 pass, 4 known failures whose track-2 bit errors alone are waived (`all_transition`, `long_runs_t1`, `alltrans_late_neg`, `alltrans_both`, below) | `make test-top` |
+| top-level tests | 68 tests, 66 pass, 2 known failures whose track-2 bit errors alone are waived (`all_transition`, `long_runs_t1`, below) | `make test-top` |
 | zero-noise sectors | 2 x 36,864 data bits per track at 0 and at +2x10^-4, 0 bit errors | `make test-top` (`zero_noise`, `zero_noise_offset`) |
 | slips against strong cross taps | zero noise at +5x10^-4 and -5x10^-4, cross taps of half the own main tap into y1 and y2, 37 track-2 and 38 track-1 slips, 9 and 7 of them in mid-window and one of each kind on a sector's last bit, 0 bit errors | `make test-top` (`slip_pairing_pos`, `slip_pairing_neg`) |
 | reads up to the read-length limit | 16 full sectors in one read, then two one-sector reads, 663,552 bits per track at each offset, 0 bit errors, every written bit delivered once and in order: +5x10^-4 with 335 track-2 slips, -5x10^-4 with 340 track-1 slips, +2x10^-4 | `make test-top` (`reads_limit`, `reads_limit_neg`, `reads_limit_std`) |
@@ -102,7 +102,7 @@ bits with the written ones.
 | lock loss | a half-bit track-2 step at bit 300 of the second preamble with default noise: T2_LOCK falls 86 and 85 bits after the step at +5x10^-4 and -5x10^-4, LOCKLOSS set at the next mark | `make test-top` (`lock_loss_pos`, `lock_loss_neg`) |
 | phase parked on the wrap boundary | one sector with default noise at zero offset, no slip in the data field | `make test-top` (`wrap_parked`) |
 | reader-noise bursts at the track-2 wrap | zero noise at +5x10^-4 with reader noise of sigma 40 (`wrap_noise_burst`) and sigma 10 (`wrap_noise_burst_low`) on 320 samples while track 2's phase crosses the wrap: one and two burst holds, no extra slip, every bit outside the spared span right, every beat on time; in the model, no hold on the 24 three-sector lock reads and the three reads of `make ber` (largest decaying sum 797 against the threshold of 896) and no slip change on ten seeds of each burst | `make test-top` (`wrap_noise_burst`, `wrap_noise_burst_low`), `make loop-burst` |
-| long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: with the runs on track 2 (`long_runs_t2`) every bit of both tracks is right in both passes and every port LLR has the sign of its pass-2 LLR; with the 1010 on track 2 (`long_runs_t1`) pass 1 decides 0 and 512 track-2 bits of the two sectors wrong and pass 2 0 and 616, where the twin on the true phase gets every bit right in both passes (known issues) | `make test-top` (`long_runs_t1`, `long_runs_t2`), `make twin-alltrans` |
+| long runs against 1010 | runs of 200 to 400 equal bits on one track against 1010 on the other, both ways round, two full sectors at +2x10^-4 and zero noise, then a random read: with the runs on track 2 (`long_runs_t2`) every bit of both tracks is right in both passes and every port LLR has the sign of its pass-2 LLR; with the 1010 on track 2 (`long_runs_t1`) pass 1 decides 0 and 192 track-2 bits of the two sectors wrong and pass 2 0 and 319, where the twin on the true phase gets every bit right in both passes (known issues) | `make test-top` (`long_runs_t1`, `long_runs_t2`), `make twin-alltrans` |
 | loop integrator, the `make lock` seeds in three-sector reads and the zero-noise reads of `all_transition`, `long_runs_t1` and `long_runs_t2` | error against the offset: first preamble ends RMS 1.26x10^-4, worst 2.16x10^-4; later preamble ends RMS 3.8x10^-6 (64 units of 2^-24 bit per bit), worst 1.13x10^-5, against 6.9x10^-5 RMS before the frequency hold; data field ends RMS 1.8x10^-6, worst 4.5x10^-6; at zero noise the 1010 fields coast on +209 to +221 units (bit 64 of the first field) and +230 and +240 (second field), against the 114 units (6.8x10^-6) that a 1010 field needs | `make loop-freq` (fails on the 1010 fields) |
 | bank swaps | swaps between back-to-back sectors at -5x10^-4 land between the data fields of both tracks; banks that differ in FIR taps, targets and perceptron weights are bit-exact on both sides; SWAP while pending, a swap waiting for the drain, a swap held by a write to the other bank, a refused write to the draining bank, and a SWAP written within a read while both tracks are between their data fields, applied in the next cycle; with a sink stalled for 2,500 cycles after a read, the drained bank freed once pass 2 is empty, 48 writes to it accepted and a second SWAP applied at once | `make test-top` (`swap_skew`, `swap_weights`, `swap_meet`, `swap_gap`, `drain_stall`) |
 | capture SRAM | 4,096 steps with slip steps captured at +5x10^-4 and read back against the model, CAPPOS against the model, and with WARM_PEN 0 pass 1 repeated from the records and CAPPOS equal to the model's pass-1 LLRs on 3,968 steps; on 1010 data windows moved by 32 steps change 3,228 of them; a capture armed in mid-sector and carried over a short read; at the csr level every word of 12 captures on plain arrays and on the macro models | `make test-top` (`capture_slip`, `capture_rearm`, `capture_1010`), `make test-csr` |
@@ -166,30 +166,24 @@ of a read only.
   `make loop-freq` fails on the 1010 fields, and `make loop-late` (51 zero-noise reads of 7,000 cycles that
   start 300 to 512 bits before track 1's mark, 1010 on track 2 from data bit 0: 24 at plus or minus
   2x10^-4, 24 at plus or minus 5x10^-4 and three more at 2x10^-4) fails on 36 of them, 14, 20 and 2 of the
-  three groups. One of the 14 decides every bit right but its phase slips by whole bits, which the target
-  also fails. On the 13 others at 2x10^-4 the integrator is 643 to 1,603 units off at data bit 0, and over
+  three groups. Two of the 14 decide every bit right but their phase slips by whole bits, which the target
+  also fails. On the 12 others at 2x10^-4 the integrator is 643 to 1,603 units off at data bit 0, and over
   those 24 reads it is 946 units RMS off there (computed from the per-read lines). Every track-1 bit is
   right on these reads, and the twin on the true phase decides every bit
   right. The known failures waive only the track-2 counts, so every other check of these tests must pass and
   a higher count fails:
 
-  - `all_transition` (two sectors of 1010 on both tracks at +2x10^-4): pass 1 decides 0 and 576 track-2
-    bits of the two sectors wrong and the port 128 and 1,092 (`t2_1010_wrong=0/576/128/1092`). The 128
-    bits of the first sector lie in two pass-2 windows where the loop is 0.4 bit off, where pass 1 gets
-    them right on LLRs of 13 to 17 only and the noise estimate tips them.
-  - `long_runs_t1` (long runs on track 1 against 1010 on track 2): pass 1 0 and 512, pass 2 0 and 616
-    (`t2_1010_wrong=0/512/0/616`). `long_runs_t2` passes.
-  - `alltrans_late_neg` (one read of 7,000 cycles from 300 bits before track 1's preamble end, random
-    data on track 1, 1010 on track 2 from data bit 0, -2x10^-4, perceptron weights zero): 608 of 13,600
-    track-2 bits wrong in pass 1, pass 2 and at the port from data bit 11,184 on, all at a relative phase
-    of 0.163 to 0.342 bit, outside the band in which the architecture manual excuses them
-    (`t2_late_wrong=608/608/608`). `alltrans_late_pos`, the same read at +2x10^-4, passes.
-  - `alltrans_both` (one read of 7,000 cycles from 396 bits before track 1's preamble end, 1010 on both
-    tracks at +2x10^-4, pw50 of 1.05 bit, crosstalk 0.25 into reader 2 and 0.05 into reader 1,
-    `bank_narrow.txt`, perceptron weights zero): the 64 track-2 bits 5,321 to 5,384 of one window are
-    inverted in pass 1, pass 2 and at the port, at a relative phase of 0.503 to 0.516 bit, and no other
-    bit is wrong (`t2_late_wrong=64/64/64`). This is a second fault, apart from the coasting loop, and
-    is described below.
+  - `all_transition` (two sectors of 1010 on both tracks at +2x10^-4): pass 1 decides 0 and 448 track-2
+    bits of the two sectors wrong and the port 0 and 469 (`t2_1010_wrong=0/448/0/469`), in the second
+    sector at a relative phase of 0.28 to 0.35 bit, where the loop is 0.45 to 0.52 bit off.
+  - `long_runs_t1` (long runs on track 1 against 1010 on track 2): pass 1 0 and 192, pass 2 0 and 319
+    (`t2_1010_wrong=0/192/0/319`). `long_runs_t2` passes.
+
+  `alltrans_late_neg`, `alltrans_late_pos` and `alltrans_both` (one read of 7,000 cycles from late in
+  the preamble with 1010 on track 2 from data bit 0) decide every bit right at the WARM_PEN reset value of
+  63. At 48 `alltrans_late_neg` decided 608 of 13,600 track-2 bits wrong (relative phase 0.163 to 0.342
+  bit) and `alltrans_both` one window of 64 (0.503 to 0.516 bit), so they pass on the start metrics of the
+  warm-ups, not because the loop holds the phase.
 
   Neither the loop nor the estimators of `make freq-bound` get the offset to 114 units from the samples of
   such a read (architecture manual, section Data without timing information). A tone estimate on the reader
@@ -200,18 +194,24 @@ of a read only.
   gains left 12 to 24 of the 24 reads wrong. A mend needs a better estimate from the samples than these, or
   the frequency from outside the read, for example a start value of the integrator taken from an earlier
   read. The block has neither.
-- With 1010 on both tracks, whole track-2 windows near half a bit of relative phase are inverted even
-  when the loop is on the true phase, although at zero noise every bit must be right and the early
-  decisions are meant to hand the window its parity in this band. There the 1010 part of y2 vanishes, so each step's samples decide between the written pattern and its
-  inverse only through what is left of the track-1 crosstalk in y2. On the channel of `alltrans_both`
-  that remainder puts y2 16 or 17 away from the written pattern's expected value, towards the inverse, in
-  every step of the inverted window, against f0 - f1 = 16, so no step favours the written pattern, and the start metrics that the
-  early decisions give the warm-ups (which are right on every bit of the window) are outweighed. The
-  bit-exact model with its loop forced to the true phase, run outside the make targets on 96 reads of
-  this channel with 1010 on track 1, decided track-2 bits wrong on 53 of them, all inside 0.40 to 0.60
-  bit and in whole windows or as LLRs of exactly zero on every second bit. With the crosstalk of track
-  1 into reader 2 set to zero and the same bank it decided every bit right, and with random data on
-  track 1 it decided every bit right on 48 reads at +2x10^-4.
+- With 1010 on both tracks the detector's start metrics carry the track-2 windows near half a bit of
+  relative phase with a small margin, and not in every case. There the track-2 1010 part of every reader
+  sample vanishes and y2 carries it only as about 16 cos^2(pi tau) (0.42 at 0.44 to 0.46 bit, 0.01 at
+  0.48 to 0.52, on the channel of `alltrans_both`). The Farrow's shifts round down and leave y2 an offset of
+  -0.3 to -0.46 there, and y2's own rounding turns a remaining alternation of about 0.1 into a full step
+  that favours the inverse pattern. The early decisions stay right through such a stretch, and the inverse
+  state starts in effect 3 x WARM_PEN above theirs (design review P1). In model runs outside the make
+  targets, with the loop forced onto the true phase, on 96 reads of the channel of `alltrans_both` (seeds
+  300 to 395 at plus and minus 2x10^-4 and 5x10^-4, 1010 on track 1) 25 reads had wrong track-2 windows at
+  WARM_PEN 48 and 1 at 63, in the read's last window, and 96 further reads were right at 63. With the
+  model's field widened for the run, penalties of 160 and 255 left no read wrong. A detector probe puts the
+  limit of an inner window at a bias of 3 x WARM_PEN / 128 per step (1.48 at 63), and that of a read's last
+  window, whose backward warm-up runs over padding, at about 0.66 per step (P2). When the last window holds
+  fewer than 32 real steps the window before it is one-sided as well and inverted above 0.62 (P3). No
+  top-level test ends a read in the band, and none covers P2 or P3. On the default channel no forced read
+  was wrong at either value.
+- `alltrans_late_neg` decides every bit right at WARM_PEN 63, but its loop still coasts off the phase, as
+  `make loop-late` shows, and the test has no check of the phase error (design review P8).
 - The test channel takes the crosstalk of track 2 into reader 1 from `xtalk_reader1` where that is set,
   and from `xtalk` otherwise. Only `alltrans_both` and `bank_narrow.txt` use it. In a probe outside the
   make targets with pw50 set to 1.05 bit and the crosstalk left at 0.25 into both readers, track 1
@@ -241,7 +241,7 @@ of a read only.
 - Acquisition errors are never held, so a burst over a preamble can take extra track-2 slips before the
   mark and set LOCKLOSS for a sector whose bits all arrive (design review B2, model runs). The planned
   top-level test of that case was not written.
-- `make ber` does not exercise WARM_PEN: its reads give the same counts at 24 and 48, because the
+- `make ber` does not exercise WARM_PEN: its reads give the same counts at 24, 48 and 63, because the
   warm-ups converge on random data. A bank trained at BM_SHIFT 4 needs its LLR_SHIFT raised by one to run
   at BM_SHIFT 3, or pass 2 is worse than pass 1 (ratios 1.0 to 1.3).
 - The capture records hold no early decisions, so firmware can repeat pass 1 from a capture only with
