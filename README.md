@@ -124,7 +124,7 @@ bits with the written ones.
 | layout of units and sub-units by the stock flow at 1,739 ps, WC and BC with reset timing | on the current RTL: als_itr whole (38,676 cells, 4,814.8 um2 in a core of 11,669.8 um2): setup +1.3 / +851.2 ps, hold +57.6 / +23.4 ps, recovery +920.0 / +1,260.8 ps, removal +150.5 / +78.0 ps on 2,080 reset pins, 1 h 20 min with 3 cores, 10.7 GB peak; als_eq_fir (one of four track-2 FIRs, 8-bit samples, 15,642 cells, 1,947.2 um2): setup +558.9 / +1,097.5 ps, hold +32.6 / +25.4 ps, no reset pins; als_det_llr (the LLR stage of a pass, 7-bit tag, 21,837 cells, 2,613.9 um2): setup +306.7 / +947.5 ps, hold +42.4 / +26.8 ps, recovery +1,458.8 / +1,517.3 ps, removal +44.9 / +32.0 ps on 60 reset pins; 1 h 13 min and 1 h 27 min with 3 cores, 5.1 and 6.8 GB peak; before the due-rule change and the spill flag of als_out_pack: als_out_scale (one of four, 800 cells): setup +576.0 / +1,106.8 ps, hold +32.8 / +39.7 ps; als_out_pack (one of two, 522 cells): setup +1,112.3 / +1,346.0 ps, hold +6.2 / +25.7 ps, recovery +1,440.4 / +1,498.7 ps, removal +21.8 / +33.3 ps; every net routed and 0 router DRC violations in all four | `make pnr PNR_TOP=als_itr`, `als_eq_fir`, `als_det_llr`, `als_out_scale`, `als_out_pack` |
 | unit netlists in the top level | on the current RTL the synthesized netlists of als_itr (`reads`), als_frm (`reads`), als_csr (`regs`) and als_eq (`reads`), each in place of its RTL, pass; on commit 1f064c8 that of als_out (`zero_noise`) passed | `make netlist-test` |
 | unit netlists from X, on the same RTL | als_out, als_itr, als_frm, als_csr and als_eq netlists in Icarus with the RTL of the other units, every register from X: the nine control outputs and both streams' tkeep known from the second reset cycle to 400 cycles after the release | `make netlist-reset` |
-| full `.ci/run` on a clean clone with an empty HOME | on commit c8597d9, before `alltrans_both` was added: lint, test (67 top-level tests, 64 pass, 3 known failures; test-itr, test-det, test-nnp, test-csr, test-chan and test-model pass), elab, formal (9 of 9 proved or reached), mutants-ci (32 rows, 23 killed, 7 proved equivalent, 2 waived) and coverage (73 of 75 cover points, the two step-FIFO points known misses) passed in 32 min 7 s on 8 cores | `.ci/run` |
+| full `.ci/run` on a clean clone with an empty HOME | on commit 4b0d0a7: lint, test (68 top-level tests, 66 pass, 2 known failures; test-itr, test-det, test-nnp, test-csr, test-chan and test-model pass), elab, formal (9 of 9 proved or reached), mutants-ci (32 rows, 23 killed, 7 proved equivalent, 2 waived) and coverage (73 of 75 cover points, the two step-FIFO points known misses) passed in 48 min on 8 cores that model runs shared | `.ci/run` |
 
 The lock tests take the phase of each cycle's first track-1 bit from the position of its partner sample,
 check that it equals the model's phase in every cycle of the read, and compare it with the channel's true
