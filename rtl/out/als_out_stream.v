@@ -122,7 +122,13 @@ module als_out_stream (
   // Entries are released in order as they fall due, and a released beat stays
   // released through any sink stall, so a beat that waited longer than half the
   // stamp range is never taken for an early one.
-  wire [DW-1:0] scan_due;
+  // Both candidates of the next due time are read, the entry at the scan pointer and the one
+  // after it, so the release decision picks a read word instead of steering the read address.
+  reg [DW-1:0] due_mem[0:ALS_OUT_BUF_DEPTH-1];
+  reg [DW-1:0] due_stay_q;
+  reg [DW-1:0] due_next_q;
+  reg released_q;
+  wire [DW-1:0] scan_due = released_q ? due_next_q : due_stay_q;
   wire [DW-1:0] scan_wait = (now_i + RELEASE_LEAD) - scan_due;
   wire release_due = scan_vld_q && !scan_wait[DW-1];
   wire [PW-1:0] due_ptr_inc = due_ptr_q + 1'b1;
@@ -133,10 +139,18 @@ module als_out_stream (
     if (!rst_n) begin
       due_ptr_q  <= {PW{1'b0}};
       scan_vld_q <= 1'b0;
+      released_q <= 1'b0;
     end else begin
       due_ptr_q  <= due_ptr_d;
       scan_vld_q <= scan_vld_d;
+      released_q <= release_due;
     end
+  end
+
+  // read before write on the same entry returns the old word
+  always @(posedge clk) begin
+    due_stay_q <= due_mem[due_ptr_q[AW-1:0]];
+    due_next_q <= due_mem[due_ptr_inc[AW-1:0]];
   end
 
   // head read and port register
@@ -187,19 +201,11 @@ module als_out_stream (
       .rd_data(head_beat)
   );
 
-  als_ram_1r1w #(
-      .WIDTH (DW),
-      .DEPTH (ALS_OUT_BUF_DEPTH),
-      .ADDR_W(AW)
-  ) u_due_ram (
-      .clk    (clk),
-      .wr_en  (wr_en),
-      .wr_addr(wr_ptr_q[AW-1:0]),
-      .wr_data(wr_due_stored),
-      .rd_en  (1'b1),
-      .rd_addr(due_ptr_d[AW-1:0]),
-      .rd_data(scan_due)
-  );
+  always @(posedge clk) begin
+    if (wr_en) begin
+      due_mem[wr_ptr_q[AW-1:0]] <= wr_due_stored;
+    end
+  end
 
   assign tvalid_o = tvalid_q;
   assign tdata_o = tdata_q;
