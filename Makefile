@@ -70,18 +70,29 @@ synth:
 	echo "synth run time: $$(( $$(date +%s) - start )) s"; [ $$status -eq 0 ]
 	syn/report.py $(SYNTH_WORK) $(SYNTH_TOP)
 
-# layout of one unit or sub-unit to the routed design at both corners with reset timing, outside ci
-PNR_TOP ?= als_out
-PNR_WORK ?= /tmp/pnr-$(PNR_TOP)
-PNR_CORES ?= 4
+# Layout, outside ci, of every block to the routed design at both corners with reset timing. als_itr,
+# als_frm, als_csr and als_out are laid out whole; als_eq, als_det and als_nnp, each past 100,000 cells,
+# by their sub-units, each at its widest instance (syn/config.mk). PNR_TOP takes one entry or a few.
+PNR_LIST := als_itr als_frm als_csr als_out \
+	als_eq_intake als_eq_coef als_eq_lms als_eq_fir als_eq_te \
+	als_det_unit als_det_llr als_det_stepbuf als_nnp_layer als_nnp_window
+PNR_TOP ?= $(PNR_LIST)
+PNR_DIR ?= /tmp
+PNR_CORES ?= $(shell nproc)
 PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL -u BUILD ALS_TIME_RESETS=1 $(MAKE) -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk SYNTH_TOP=$(PNR_TOP) NUM_CORES=$(PNR_CORES)
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES)
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	mkdir -p $(PNR_WORK)
-	@start=$$(date +%s); \
-	cd $(PNR_WORK) && $(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1; status=$$?; \
-	echo "pnr run time: $$(( $$(date +%s) - start )) s, log $(PNR_WORK)/flow.log"; \
-	[ $$status -eq 0 ] || { tail -n 20 $(PNR_WORK)/flow.log; exit 1; }
-	syn/pnr_report.py $(PNR_WORK) $(PNR_TOP)
+	@failed=""; \
+	for layout in $(PNR_TOP); do \
+	  work=$(PNR_DIR)/pnr-$$layout; \
+	  mkdir -p $$work; start=$$(date +%s); \
+	  (cd $$work && $(PNR_FLOW) SYNTH_TOP=$$layout clean_all > /dev/null && \
+	    $(PNR_FLOW) SYNTH_TOP=$$layout finish > flow.log 2>&1); status=$$?; \
+	  echo "$$layout: run time $$(( $$(date +%s) - start )) s, log $$work/flow.log"; \
+	  if [ $$status -ne 0 ]; then tail -n 20 $$work/flow.log; failed="$$failed $$layout"; continue; fi; \
+	  syn/pnr_report.py $$work $$layout || failed="$$failed $$layout"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
+	echo "pnr: $(words $(PNR_TOP)) layouts passed"

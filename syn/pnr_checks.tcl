@@ -39,6 +39,11 @@ foreach net [$block getNets] {
 }
 puts $file "nets $nets $unrouted"
 
+# clock period the layout was timed at
+foreach clock [all_clocks] {
+  puts $file [format "clock %s %.1f" [get_property $clock name] [sta::time_sta_ui [$clock period]]]
+}
+
 # worst setup and hold slack per corner, and of the reset recovery and removal checks alone
 set reset_pins [get_pins -quiet -hierarchical -filter "name == RESETN || name == SETN"]
 foreach corner $::env(CORNERS) {

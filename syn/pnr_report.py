@@ -4,6 +4,8 @@ import sys
 from pathlib import Path
 
 CORNERS = ["WC", "BC"]
+# 575 MHz
+CLOCK_PERIOD_MAX = 1739.1
 NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][+-]?\d+)?"
 
 
@@ -20,7 +22,7 @@ def read_lines(path):
 
 # figures written by syn/pnr_checks.tcl after the final extraction
 def parse_signoff(path):
-    record = {"corners": {}, "resets": {}, "unrouted": []}
+    record = {"corners": {}, "resets": {}, "unrouted": [], "clocks": {}}
     ended = False
     for number, line in enumerate(read_lines(path), 1):
         where = f"{path.name}:{number}"
@@ -37,6 +39,10 @@ def parse_signoff(path):
         match = re.fullmatch(r"unrouted_net (\S+)", line)
         if match:
             record["unrouted"].append(match.group(1))
+            continue
+        match = re.fullmatch(rf"clock (\S+) ({NUMBER})", line)
+        if match:
+            record["clocks"][match.group(1)] = float(match.group(2))
             continue
         match = re.fullmatch(rf"corner (\S+) setup ({NUMBER}) hold ({NUMBER})", line)
         if match:
@@ -56,6 +62,8 @@ def parse_signoff(path):
     for key in ("cells", "nets"):
         if key not in record:
             fail(f"{path.name}: no {key} section")
+    if "clk" not in record["clocks"]:
+        fail(f"{path.name}: no clock clk")
     for corner in CORNERS:
         if corner not in record["corners"]:
             fail(f"{path.name}: no timing of corner {corner}")
@@ -115,6 +123,7 @@ def main():
     print(f"router drc violations {sum(drc.values())}")
     for kind, count in sorted(drc.items()):
         print(f"  {kind}: {count}")
+    print(f"clock period {signoff['clocks']['clk']:.1f} ps")
     for corner in CORNERS:
         setup, hold = signoff["corners"][corner]
         pins, recovery = signoff["resets"][(corner, "max")]
@@ -125,6 +134,8 @@ def main():
         print(text)
 
     errors = []
+    if len(signoff["clocks"]) != 1 or signoff["clocks"]["clk"] > CLOCK_PERIOD_MAX:
+        errors.append(f"timed at a clock other than clk at {CLOCK_PERIOD_MAX} ps")
     if unrouted != len(signoff["unrouted"]):
         errors.append("unrouted net count does not match the listed nets")
     if unrouted > 0:
@@ -141,6 +152,10 @@ def main():
         _, removal = signoff["resets"][(corner, "min")]
         if pins > 0 and (recovery is None or removal is None):
             errors.append(f"reset pins without a recovery or removal check at {corner}")
+        if recovery is not None and recovery < 0:
+            errors.append(f"negative recovery slack at {corner}")
+        if removal is not None and removal < 0:
+            errors.append(f"negative removal slack at {corner}")
     if errors:
         fail("; ".join(errors))
 
