@@ -70,13 +70,13 @@ synth:
 	echo "synth run time: $$(( $$(date +%s) - start )) s"; [ $$status -eq 0 ]
 	syn/report.py $(SYNTH_WORK) $(SYNTH_TOP)
 
-# Layout, outside ci, of every block to the routed design at both corners with reset timing. als_itr,
-# als_frm, als_csr and als_out are laid out whole; als_eq, als_det and als_nnp, each past 100,000 cells,
-# by their sub-units, each at its widest instance (syn/config.mk). PNR_TOP takes one entry or a few.
+# layout of every block, outside ci: als_itr, als_frm, als_csr and als_out whole, and als_eq, als_det
+# and als_nnp, each past 100,000 cells, by their sub-units at the widest instance (syn/config.mk)
 PNR_LIST := als_itr als_frm als_csr als_out \
 	als_eq_intake als_eq_coef als_eq_lms als_eq_fir als_eq_te \
 	als_det_unit als_det_llr als_det_stepbuf als_nnp_layer als_nnp_window
 PNR_TOP ?= $(PNR_LIST)
+comma := ,
 PNR_DIR ?= /tmp
 PNR_CORES ?= $(shell nproc)
 PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL -u BUILD ALS_TIME_RESETS=1 $(MAKE) -f $(FLOW_HOME)/Makefile \
@@ -84,6 +84,7 @@ PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL -u BUILD ALS_TIME_RESETS=1 $(MAKE) -f $
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(strip $(PNR_TOP))" || { echo "pnr: PNR_TOP is empty"; exit 1; }
 	@failed=""; \
 	for layout in $(PNR_TOP); do \
 	  work=$(PNR_DIR)/pnr-$$layout; \
@@ -95,4 +96,4 @@ pnr:
 	  syn/pnr_report.py $$work $$layout || failed="$$failed $$layout"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
-	echo "pnr: $(words $(PNR_TOP)) layouts passed"
+	echo "pnr: $(words $(PNR_TOP)) layouts passed$(if $(filter-out $(PNR_TOP),$(PNR_LIST)),$(comma) not run: $(filter-out $(PNR_TOP),$(PNR_LIST)))"

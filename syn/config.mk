@@ -58,5 +58,9 @@ export ALS_UNITS =
 endif
 export POST_SYNTH_TCL = $(ALS_ROOT)/syn/paths.tcl
 
+# hold repair of macro pins fed from ports
+export PRE_CTS_TCL = $(ALS_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ALS_ROOT)/syn/hold_buffers.tcl
+
 # figures of a layout for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(ALS_ROOT)/syn/pnr_checks.tcl

@@ -39,6 +39,20 @@ foreach net [$block getNets] {
 }
 puts $file "nets $nets $unrouted"
 
+# ports, and whether the unit has the block reset
+puts $file "ports [llength [all_inputs -no_clocks]] [llength [all_outputs]] [llength [get_ports -quiet rst_n]]"
+
+# timing set-up, one line per warning of a port without a delay or an endpoint without a clock
+sta::redirect_string_begin
+check_setup -no_input_delay -no_output_delay -unconstrained_endpoints -multiple_clock -no_clock \
+  -loops -generated_clocks
+set warnings [sta::redirect_string_end]
+foreach line [split $warnings "\n"] {
+  if {[string trim $line] ne ""} {
+    puts $file "setup_warning [string trim $line]"
+  }
+}
+
 # clock period the layout was timed at
 foreach clock [all_clocks] {
   puts $file [format "clock %s %.1f" [get_property $clock name] [sta::time_sta_ui [$clock period]]]
@@ -49,13 +63,13 @@ set reset_pins [get_pins -quiet -hierarchical -filter "name == RESETN || name ==
 foreach corner $::env(CORNERS) {
   set setup [sta::worst_slack -max -corner $corner]
   set hold [sta::worst_slack -min -corner $corner]
-  puts $file [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
+  puts $file [format "corner %s setup %.3f hold %.3f" $corner $setup $hold]
   foreach check {max min} {
     set slack none
     if {[llength $reset_pins] > 0} {
       set ends [find_timing_paths -path_delay $check -to $reset_pins -corner $corner -sort_by_slack]
       if {[llength $ends] > 0} {
-        set slack [format "%.1f" [sta::time_sta_ui [[lindex $ends 0] slack]]]
+        set slack [format "%.3f" [sta::time_sta_ui [[lindex $ends 0] slack]]]
       }
     }
     puts $file "reset $corner $check [llength $reset_pins] $slack"

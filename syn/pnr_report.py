@@ -9,6 +9,12 @@ CLOCK_PERIOD_MAX = 1739.1
 NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][+-]?\d+)?"
 
 
+# a slack printed as -0.000 is still negative
+def slack(text):
+    value = float(text)
+    return -1e-9 if value == 0 and text.startswith("-") else value
+
+
 def fail(message):
     print(f"pnr report: {message}", file=sys.stderr)
     sys.exit(1)
@@ -22,7 +28,7 @@ def read_lines(path):
 
 # figures written by syn/pnr_checks.tcl after the final extraction
 def parse_signoff(path):
-    record = {"corners": {}, "resets": {}, "unrouted": [], "clocks": {}}
+    record = {"corners": {}, "resets": {}, "unrouted": [], "clocks": {}, "warnings": []}
     ended = False
     for number, line in enumerate(read_lines(path), 1):
         where = f"{path.name}:{number}"
@@ -40,18 +46,26 @@ def parse_signoff(path):
         if match:
             record["unrouted"].append(match.group(1))
             continue
+        match = re.fullmatch(r"ports (\d+) (\d+) ([01])", line)
+        if match:
+            record["ports"] = tuple(int(group) for group in match.groups())
+            continue
+        match = re.fullmatch(r"setup_warning (.+)", line)
+        if match:
+            record["warnings"].append(match.group(1))
+            continue
         match = re.fullmatch(rf"clock (\S+) ({NUMBER})", line)
         if match:
             record["clocks"][match.group(1)] = float(match.group(2))
             continue
         match = re.fullmatch(rf"corner (\S+) setup ({NUMBER}) hold ({NUMBER})", line)
         if match:
-            record["corners"][match.group(1)] = (float(match.group(2)), float(match.group(3)))
+            record["corners"][match.group(1)] = (slack(match.group(2)), slack(match.group(3)))
             continue
         match = re.fullmatch(rf"reset (\S+) (max|min) (\d+) ({NUMBER}|none)", line)
         if match:
-            slack = None if match.group(4) == "none" else float(match.group(4))
-            record["resets"][(match.group(1), match.group(2))] = (int(match.group(3)), slack)
+            worst = None if match.group(4) == "none" else slack(match.group(4))
+            record["resets"][(match.group(1), match.group(2))] = (int(match.group(3)), worst)
             continue
         if line == "end_of_report":
             ended = True
@@ -59,7 +73,7 @@ def parse_signoff(path):
         fail(f"{where}: unparsed line: {line}")
     if not ended:
         fail(f"{path.name}: report is truncated")
-    for key in ("cells", "nets"):
+    for key in ("cells", "nets", "ports"):
         if key not in record:
             fail(f"{path.name}: no {key} section")
     if "clk" not in record["clocks"]:
@@ -106,7 +120,7 @@ def parse_route_log(path):
 
 def main():
     if len(sys.argv) != 3:
-        fail("usage: pnr_report.py PNR_WORK TOP")
+        fail("usage: pnr_report.py WORK TOP")
     work = Path(sys.argv[1])
     top = sys.argv[2]
     reports = work / "reports" / "asap7" / top / "base"
@@ -134,6 +148,13 @@ def main():
         print(text)
 
     errors = []
+    inputs, outputs, reset_port = signoff["ports"]
+    if cells == 0 or inputs == 0 or outputs == 0:
+        errors.append("a layout without cells, inputs or outputs")
+    for warning in signoff["warnings"]:
+        errors.append(f"timing set-up: {warning}")
+    if reset_port and signoff["resets"][("WC", "max")][0] == 0:
+        errors.append("the unit has rst_n but no reset pin is timed")
     if len(signoff["clocks"]) != 1 or signoff["clocks"]["clk"] > CLOCK_PERIOD_MAX:
         errors.append(f"timed at a clock other than clk at {CLOCK_PERIOD_MAX} ps")
     if unrouted != len(signoff["unrouted"]):
