@@ -122,13 +122,12 @@ module als_out_stream (
   // Entries are released in order as they fall due, and a released beat stays
   // released through any sink stall, so a beat that waited longer than half the
   // stamp range is never taken for an early one.
-  // Both candidates of the next due time are read, the entry at the scan pointer and the one
-  // after it, so the release decision picks a read word instead of steering the read address.
-  reg [DW-1:0] due_mem[0:ALS_OUT_BUF_DEPTH-1];
-  reg [DW-1:0] due_stay_q;
-  reg [DW-1:0] due_next_q;
+  // The entries at the scan pointer and after it are both read, and the release
+  // picks one of the two words instead of steering the read address.
+  wire [DW-1:0] due_stay;
+  wire [DW-1:0] due_next;
   reg released_q;
-  wire [DW-1:0] scan_due = released_q ? due_next_q : due_stay_q;
+  wire [DW-1:0] scan_due = released_q ? due_next : due_stay;
   wire [DW-1:0] scan_wait = (now_i + RELEASE_LEAD) - scan_due;
   wire release_due = scan_vld_q && !scan_wait[DW-1];
   wire [PW-1:0] due_ptr_inc = due_ptr_q + 1'b1;
@@ -145,12 +144,6 @@ module als_out_stream (
       scan_vld_q <= scan_vld_d;
       released_q <= release_due;
     end
-  end
-
-  // read before write on the same entry returns the old word
-  always @(posedge clk) begin
-    due_stay_q <= due_mem[due_ptr_q[AW-1:0]];
-    due_next_q <= due_mem[due_ptr_inc[AW-1:0]];
   end
 
   // head read and port register
@@ -201,11 +194,22 @@ module als_out_stream (
       .rd_data(head_beat)
   );
 
-  always @(posedge clk) begin
-    if (wr_en) begin
-      due_mem[wr_ptr_q[AW-1:0]] <= wr_due_stored;
-    end
-  end
+  als_ram_2r1w #(
+      .WIDTH (DW),
+      .DEPTH (ALS_OUT_BUF_DEPTH),
+      .ADDR_W(AW)
+  ) u_due_ram (
+      .clk     (clk),
+      .wr_en   (wr_en),
+      .wr_addr (wr_ptr_q[AW-1:0]),
+      .wr_data (wr_due_stored),
+      .rd0_en  (1'b1),
+      .rd0_addr(due_ptr_q[AW-1:0]),
+      .rd0_data(due_stay),
+      .rd1_en  (1'b1),
+      .rd1_addr(due_ptr_inc[AW-1:0]),
+      .rd1_data(due_next)
+  );
 
   assign tvalid_o = tvalid_q;
   assign tdata_o = tdata_q;
