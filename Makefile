@@ -70,11 +70,11 @@ synth:
 	echo "synth run time: $$(( $$(date +%s) - start )) s"; [ $$status -eq 0 ]
 	syn/report.py $(SYNTH_WORK) $(SYNTH_TOP)
 
-# layout of every block, outside ci: als_itr, als_frm, als_csr and als_out whole, and als_eq, als_det
-# and als_nnp, each past 100,000 cells, by their sub-units at the widest instance (syn/config.mk)
-PNR_LIST := als_itr als_frm als_csr als_out \
+# layout of every block, outside ci: als_itr, als_frm and als_csr whole, and als_out, als_eq, als_det
+# and als_nnp by their sub-units at the widest instance (syn/config.mk)
+PNR_LIST := als_itr als_frm als_csr als_out_stream als_out_pack als_out_scale \
 	als_eq_intake als_eq_coef als_eq_lms als_eq_fir als_eq_te \
-	als_det_unit als_det_llr als_det_stepbuf als_nnp_layer als_nnp_window
+	als_det_bm als_det_acs als_det_llr als_det_stepbuf als_nnp_layer als_nnp_window
 PNR_TOP ?= $(PNR_LIST)
 comma := ,
 PNR_DIR ?= /tmp

@@ -32,19 +32,31 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 
+# The register unit drives the perceptron banks on about 7,100 port bits, and at the common
+# utilization the pins crowd the die edge so that global routing overflows there. Its die is sized
+# for the pin edge instead.
+ifeq ($(SYNTH_TOP),als_csr)
+export CORE_UTILIZATION = 20
+endif
+
 # port budget of a unit top, see the SDC
 ifneq ($(SYNTH_TOP),als_top)
 export ALS_PORT_MAX = 200
 endif
 
 # Sub-units are taken as their widest instance. The first layer of the predictor has 20 inputs
-# against 8 in the others, so it holds the deepest adder tree, and the track-2 FIRs of the equalizer
-# take 8-bit interpolated samples. The detector's LLR stage carries a 7-bit tag in the engine.
+# against 8 in the others, so it holds the deepest adder tree, and it is laid out with 4 of its 8
+# neurons, because the whole layer needs more memory in detailed routing than the build machine has.
+# The track-2 FIRs of the equalizer take 8-bit interpolated samples. The branch metrics of the
+# detector carry the 9-bit tag of the acquisition unit, and its LLR stage the 7-bit tag of the engine.
 ifeq ($(SYNTH_TOP),als_nnp_layer)
-export VERILOG_TOP_PARAMS = IN_NUM 20 OUT_NUM 8 TANH 1
+export VERILOG_TOP_PARAMS = IN_NUM 20 OUT_NUM 4 TANH 1
 endif
 ifeq ($(SYNTH_TOP),als_eq_fir)
 export VERILOG_TOP_PARAMS = SAMPLE_W 8 SHIFT 8
+endif
+ifeq ($(SYNTH_TOP),als_det_bm)
+export VERILOG_TOP_PARAMS = TAG_W 9
 endif
 ifeq ($(SYNTH_TOP),als_det_llr)
 export VERILOG_TOP_PARAMS = TAG_W 7
